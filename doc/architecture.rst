@@ -1,0 +1,177 @@
+=====================================
+Arnhem-TSN Switch Architecture
+=====================================
+
+1 Overview
+==========
+
+Arnhem-TSN is a store-and-forward, shared-buffer Ethernet switch with eight
+10 Gb/s ports in its default build. Every port MAC runs in its own XGMII clock
+domain. Forwarding, buffering, queueing and scheduling run in one core domain
+at 450 MHz on a 256-bit path, which carries exactly one 32-byte cell a cycle.
+
+A frame is written to the shared buffer word by word while it arrives. Its
+first word is parsed and looked up at once, and the result is held until the
+last word arrives. The frame then enters the completion pipeline, where each
+destination copy is admitted or dropped, and each admitted copy is linked to
+an egress queue as a descriptor. Every egress port has a scheduler that picks
+the next frame shortly before the line becomes free. The reader fetches the
+frame's cells, the editor rewrites its tags, and the transmit MAC appends a
+fresh FCS.
+
+The block diagram shows the units and the main data flow.
+
+.. code-block:: text
+
+      XGMII rx/tx (per port)                          AXI4-Lite   AXI4-Stream CPU
+            |                                              |        |      ^
+   +--------v---------+                                +---v--------v------+--+
+   |  arn_port_mac    |  (one per port, XGMII clock)   |      arn_mgmt         |
+   |  rx MAC  tx MAC  |                                | registers, counters,  |
+   +---+----------^---+                                | CPU port adapters     |
+       | async    | async FIFOs                        +--+---------------^----+
+       | FIFOs    |                                       | register bus  |
+   +---v---------------------------+   +---------------+  | (every unit)  |
+   | arn_forward                   |   | arn_time_base |  |               |
+   | ingress arbiter, parser,      |<--| PTP clock,    |  |               |
+   | VLAN, FDB, traps              |   | cycle counter |  |               |
+   +---+-------------------+-------+   +---------------+  |               |
+       | cell writes       | frame records                |               |
+   +---v-------------------v-------+   +--------------------------------+ |
+   | arn_buffer_manager            |-->| arn_queue_manager              | |
+   | data banks, free stacks,      |   | frame FIFOs, descriptor lists, | |
+   | admission, release, reader    |<--| per-queue head state           | |
+   +---+---------------------------+   +--------^-----------------------+ |
+       | cells                             deq  |  head state             |
+   +---v-------------------+           +--------+----------------+        |
+   | arn_egress_editor     |           | arn_egress_scheduler    |        |
+   | tags, PCP remap       |           | (one per port)          |        |
+   +---+-------------------+           +-------------------------+        |
+       +--> transmit FIFOs of the MACs, and the CPU egress adapter --------+
+
+2 Build parameters
+==================
+
+The build parameters are set for the whole design as preprocessor defines,
+because every shared packed type depends on them. The package ``arn_pkg``
+derives all widths from them.
+
+====================== ============ =============== ==========================
+Define                 Default      Range           Derived in ``arn_pkg``
+====================== ============ =============== ==========================
+``ARN_NUM_PORTS``      8            4 to 12         ``NUM_PORTS``, ``NUM_DEST``, ``NUM_CHANNELS``
+``ARN_BUFFER_BYTES``   1048576      262144 to 4194304 ``NUM_CELLS``, ``CELL_AW``, ``NUM_DESC``
+``ARN_NUM_STREAMS``    1024         256 to 4096     ``NUM_STREAMS``
+====================== ============ =============== ==========================
+
+The CPU port has index ``NUM_PORTS`` in every port mask. Receive and transmit
+channels are numbered alike: channel ``2p`` is the express channel of port
+``p``, channel ``2p+1`` its preemptable channel, and channel ``2 x NUM_PORTS``
+the CPU channel.
+
+3 Conventions
+=============
+
+A core-path word holds frame byte ``i`` of the word in bits ``8i+7:8i``, so
+the first byte on the wire is in the lowest byte lane, as on XGMII. Frame
+lengths inside the core exclude the FCS, which the receive MAC removes and
+the transmit MAC appends. A cell holds one word. A cell address keeps its bank
+in the low bits.
+
+Handshakes use ``valid`` and ``ready``, and a transfer happens in a cycle in
+which both are high. A producer keeps ``valid`` and the data stable until the
+transfer. Interfaces described below as pulses have no ``ready``, and the
+consumer must take one transfer in every cycle in which ``valid`` is high. The
+producer of such an interface obeys a credit or room signal, as stated.
+
+Signals are named ``source_destination_meaning``. Core units are reset by the
+core reset after ``arn_reset_sync``.
+
+4 Unit boundaries
+=================
+
+4.1 Port MAC to forwarding
+--------------------------
+
+Each MAC presents two receive channels (index 0 express, 1 preemptable) as the
+read side of its asynchronous FIFOs: ``mac_fwd_valid``, ``mac_fwd_word`` (a
+``chan_word_t``) and ``fwd_mac_ready``. The start word also carries the
+frame's receive timestamp in ``mac_fwd_ts``. A frame reaches the core whole,
+and its last word carries the error code. A frame cut by a port reset ends
+with an extra last word coded ``RX_ABORT``.
+
+4.2 Forwarding to the buffer manager
+------------------------------------
+
+``arn_forward`` issues at most one word a cycle as a pulse on
+``fwd_bm_wr_valid`` with its channel. The buffer manager writes every word it
+is given, into the channel's pre-allocated cell. ``bm_fwd_wr_cell`` holds, one
+cycle after a write, the cell address that write used, so forwarding records
+the head cell of each frame. No two start words are issued in consecutive
+cycles.
+
+When a frame's last word has been written and its lookup is done, forwarding
+issues one ``frame_record_t`` on ``fwd_bm_rec_valid`` (a pulse, at most one a
+cycle). A frame that must be dropped carries ``drop`` and its reason, and the
+buffer manager releases its cells.
+
+4.3 Admission to the queue manager
+----------------------------------
+
+The buffer manager admits or refuses each destination copy and passes every
+frame with at least one admitted copy to the queue manager on
+``bm_qm_frame_valid`` (a pulse), with ``admit_mask`` filled in. It refuses a
+copy whose class has ``qm_bm_class_room`` low. The queue manager raises
+``qm_bm_class_room[c]`` only while the frame FIFO for class ``c`` has at least
+four free entries, which covers every frame in the admission pipeline.
+
+4.4 Queue manager, schedulers and reader
+----------------------------------------
+
+For every egress port and class the queue manager presents
+``qm_sch_head_valid`` and the head frame's length ``qm_sch_head_len``. A
+scheduler requests a dequeue with ``sch_qm_deq_valid``, the class, the
+channel (``sch_qm_deq_pmac``) and ``sch_qm_deq_discard``, held until
+``qm_sch_deq_ready``. The queue manager takes at most one dequeue a cycle.
+After a dequeue the queue's ``qm_sch_head_valid`` is low until its next head
+is loaded.
+
+Each dequeue produces one ``egress_job_t`` on ``qm_bm_job_valid`` (a pulse).
+The reader keeps a job FIFO of two entries per channel. A scheduler keeps at
+most two jobs outstanding per channel, counting a job as finished at its
+``bm_sch_job_done`` pulse. A job with ``discard`` set frees the frame's copy
+without reading it. The CPU port's queues are dequeued by ``arn_mgmt`` in the
+same way.
+
+4.5 Reader, editor and transmit FIFOs
+-------------------------------------
+
+The reader issues at most one cell a cycle to the editor on ``bm_edit_valid``
+with its channel (a pulse), the descriptor travelling with the start word. A
+channel's reads are limited by ``tx_free``, the free entries of its transmit
+FIFO as seen from the core, less the words already in flight. The editor is a
+fixed-latency pipeline and writes each output word into the channel's FIFO
+with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
+``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit
+can add one word at the end of a frame, so the reader leaves its next cycle
+idle after the last cell of a frame whose edit adds a word.
+
+4.6 Register bus
+----------------
+
+``arn_mgmt`` decodes AXI4-Lite into one register bus request per unit block
+(``reg_req_t``). A unit answers with one ``ready`` pulse, with read data and
+an error flag, within ``REG_TIMEOUT`` cycles. The configuration registers and
+table windows of each unit are placed in that unit, next to the logic they
+control, rather than in one central register file, so that hundreds of
+configuration wires do not cross the die.
+
+5 Clock domains and reset
+=========================
+
+There are ``NUM_PORTS + 1`` clock domains. Every crossing uses
+``arn_async_fifo`` for data and ``arn_sync`` for levels and toggles. Each
+domain has its own active-low asynchronous reset, released through
+``arn_reset_sync``. Both sides of every asynchronous FIFO are reset together
+by a two-way handshake, so neither side leaves reset before the other has
+entered it.

@@ -1,0 +1,1 @@
+arn_switch.sv

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Draw mutants into dv/mutants.tsv, or run every row on a copy of the tree.
+
+draw UNIT COUNT   draws COUNT lines with shuf from the unit's RTL and adds rows
+run               applies each row to its own copy and runs the row's test
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+HEADER = (
+    "# Deliberate test bugs. Each row is one fault applied to a copy of the\n"
+    "# tree and run against its test; it never enters the product.\n"
+    "# id\tfile\tline\tkind\told\tnew\ttest\n"
+)
+
+# Fixed operator list, in order of preference for a line. Control operators
+# change a decision, data operators change a value.
+OPERATORS = [
+    ("control", r"==", "!="),
+    ("control", r"!=", "=="),
+    ("control", r"&&", "||"),
+    ("control", r"\|\|", "&&"),
+    ("control", r"(?<![<>=!])<(?![<=])", "<="),
+    ("control", r">=", ">"),
+    ("control", r"\bif \((?!!)", "if (!"),
+    ("control", r"1'b1", "1'b0"),
+    ("control", r"1'b0", "1'b1"),
+    ("data", r"\+ 1'b1", "- 1'b1"),
+    ("data", r"(?<![+])\+(?![+:])", "-"),
+    ("data", r"(?<![-])-(?![-:>])", "+"),
+    ("data", r"\^", "|"),
+    ("data", r"(?<![&])&(?![&])", "|"),
+    ("data", r"\[0\]", "[1]"),
+    ("data", r"<< 1", "<< 2"),
+]
+
+UNIT_DIRS = {
+    "time": ["rtl/time"],
+    "async_fifo": ["rtl/common"],
+    "mac": ["rtl/mac"],
+    "fwd": ["rtl/forward"],
+    "bm": ["rtl/buffer"],
+    "qm": ["rtl/queue"],
+    "sched": ["rtl/egress/scheduler.f"],
+    "edit": ["rtl/egress/editor.f"],
+    "mgmt": ["rtl/mgmt"],
+}
+
+
+def unit_files(unit):
+    files = []
+    for entry in UNIT_DIRS[unit]:
+        if entry.endswith(".f"):
+            flist, base = entry, os.path.dirname(entry)
+        else:
+            flist, base = os.path.join(entry, os.path.basename(entry) + ".f"), entry
+        for line in open(flist):
+            line = line.strip()
+            if line and not line.startswith(("//", "#", "-", "+")):
+                files.append(os.path.normpath(os.path.join(base, line)))
+    return files
+
+
+def candidate(text):
+    code = text.split("//")[0]
+    if not code.strip() or code.strip().startswith(("module", "import", "parameter", "localparam", "input", "output", "typedef", "`")):
+        return None
+    for kind, pattern, new in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            old_text = code.strip()
+            new_text = (code[: match.start()] + new + code[match.end():]).strip()
+            return kind, old_text, new_text
+    return None
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        for line in open(TABLE):
+            if line.startswith("#") or not line.strip():
+                continue
+            rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def draw(unit, count):
+    lines = []
+    for path in unit_files(unit):
+        for number, text in enumerate(open(path), start=1):
+            found = candidate(text)
+            if found:
+                lines.append((path, number, *found))
+    listing = "\n".join(f"{i}" for i in range(len(lines)))
+    order = subprocess.run(["shuf"], input=listing, capture_output=True, text=True, check=True).stdout.split()
+    rows = read_table()
+    taken = {(r[1], r[2]) for r in rows}
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
+    control = sum(1 for r in rows if r[3] == "control")
+    picked = []
+    for index in order:
+        path, number, kind, old, new = lines[int(index)]
+        if (path, str(number)) in taken:
+            continue
+        # keep about half of the draw in control logic
+        want_control = control + sum(1 for p in picked if p[2] == "control") < (len(rows) + len(picked) + 1) / 2
+        if (kind == "control") != want_control and len(lines) > 4 * count:
+            continue
+        picked.append((path, number, kind, old, new))
+        if len(picked) == count:
+            break
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as table:
+        if new_file:
+            table.write(HEADER)
+        for path, number, kind, old, new in picked:
+            table.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{old}\t{new}\tunit-{unit}\n")
+            next_id += 1
+    print(f"drew {len(picked)} mutants for {unit}")
+
+
+def run_one(row):
+    ident, path, number, kind, old, new, test = row
+    work = os.path.join("build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "scripts", "syn", "doc", "Makefile"):
+        source = os.path.join(".", item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item))
+        elif os.path.exists(source):
+            shutil.copy(source, os.path.join(work, item))
+    target = os.path.join(work, path)
+    text = open(target).read().split("\n")
+    line = text[int(number) - 1]
+    if old not in line:
+        return ident, "fail", f"line {path}:{number} no longer holds the drawn text"
+    text[int(number) - 1] = line.replace(old, new, 1)
+    open(target, "w").write("\n".join(text))
+    try:
+        subprocess.run(["make", "-s", test], cwd=work, capture_output=True, text=True, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return ident, "fail", "wall-clock time-out, not a kill"
+    results = os.path.join(work, "build", "results")
+    unit = test[len("unit-"):]
+    if not os.path.exists(os.path.join(results, f"unit-{unit}-build.pass")):
+        return ident, "fail", "mutant does not build: the row must leave the table"
+    if os.path.exists(os.path.join(results, f"{test}.pass")):
+        return ident, "fail", "survived"
+    return ident, "pass", "killed"
+
+
+def run(jobs):
+    rows = read_table()
+    os.makedirs("build/results", exist_ok=True)
+    if not rows:
+        print("mutant table is empty")
+        open("build/results/mutants-table.fail", "w").close()
+        return
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for ident, verdict, note in pool.map(run_one, rows):
+            for stale in ("pass", "fail"):
+                path = f"build/results/mutant-{ident}.{stale}"
+                if os.path.exists(path):
+                    os.remove(path)
+            open(f"build/results/mutant-{ident}.{verdict}", "w").close()
+            print(f"{'mutant-' + ident:40s} {verdict} ({note})")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit", choices=sorted(UNIT_DIRS))
+    draw_parser.add_argument("count", type=int)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.unit, args.count)
+    else:
+        run(args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
