@@ -129,7 +129,11 @@ four free entries, which covers every frame in the admission pipeline.
 ----------------------------------------
 
 For every egress port and class the queue manager presents
-``qm_sch_head_valid`` and the head frame's length ``qm_sch_head_len``. A
+``qm_sch_head_valid`` and ``qm_sch_head_len``, which is the head frame's
+length after its edit, FCS excluded. It is the stored length changed by the
+copy's VLAN and R-tag actions and padded to at least 60 bytes, as the egress
+editor sends it. The scheduler charges the line and checks the maximum SDU
+with it, and the descriptor's ``length`` keeps the stored length. A
 scheduler requests a dequeue with ``sch_qm_deq_valid``, the class, the
 channel (``sch_qm_deq_pmac``) and ``sch_qm_deq_discard``, held until
 ``qm_sch_deq_ready``. The queue manager takes at most one dequeue a cycle.

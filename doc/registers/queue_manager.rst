@@ -1,0 +1,268 @@
+=====================================
+Queue Manager
+=====================================
+
+1 Design
+========
+
+``arn_queue_manager`` keeps eight class queues for every egress port, the CPU
+port included, so ``NUM_QUEUES`` is ``8 x NUM_DEST``. Queue ``q`` is egress
+port ``q / 8`` and class ``q mod 8``. A queue is a linked list of
+descriptors. Admitted frames wait in two frame FIFOs, each admitted copy of a
+frame is expanded into one descriptor a cycle and linked to its queue, and
+the schedulers dequeue one descriptor a cycle into the reader's job stream.
+
+The unit is built from the following modules.
+
+===================== ======================================================
+Module                Function
+===================== ======================================================
+``arn_qm_expand``     Frame FIFOs, class room, copy expansion and edits
+``arn_qm_free_list``  Descriptor free stack, its register cache and the sweep
+``arn_queue_manager`` Queue state, RAMs, dequeue arbitration, jobs, registers
+===================== ======================================================
+
+2 Frame FIFOs
+=============
+
+A frame on ``bm_qm_frame_valid`` is written to the priority FIFO when its
+class is set in PRIORITY_MASK (reset 0xC0, classes 6 and 7) and to the bulk
+FIFO otherwise. Both FIFOs have ``2 x NUM_PORTS + 1 + 4`` entries (21 in the
+default build), one entry per frame. The burst they are sized for is
+``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
+while earlier frames are still being expanded, plus four frames in the
+admission pipeline.
+
+``qm_bm_class_room[c]`` is high while the FIFO used by class ``c`` has at
+least four free entries. It is decoded from the FIFO level of the present
+cycle, so a frame admitted in cycle ``n`` on a high room flag seen in cycle
+``n - 3`` or later always finds an entry. Best-effort copies are therefore
+refused at admission before the bulk FIFO fills, and a flood of bulk frames
+never takes room from the priority FIFO.
+
+Expansion takes the priority FIFO whenever it holds a frame, at copy
+granularity. A priority frame that completes while a bulk broadcast frame is
+half expanded therefore overtakes the rest of it. A frame delivered in cycle
+``n`` shows its first copy in ``qm_sch_head_valid`` in cycle ``n + 4`` when
+no dequeue takes the access cycle, and each further copy one cycle later. Copies of one frame are linked in
+port order, lowest port first.
+
+Copies in one queue leave in the order in which their frames were delivered.
+This holds because every class uses one FIFO. PRIORITY_MASK must therefore be
+changed only while both FIFOs are empty, because a class moved between FIFOs
+could otherwise overtake its own earlier copies.
+
+3 Descriptors
+=============
+
+Each copy gets a ``descriptor_t`` built from the frame record as follows.
+
+================= ==========================================================
+Field             Value
+================= ==========================================================
+``head``          Head cell of the frame
+``length``        Stored frame length in bytes, FCS excluded
+``tclass``        ``lookup.tclass``
+``multicast``     1 when ``admit_mask`` has more than one bit set
+``ingress_port``  Ingress port of the frame
+``trap_reason``   ``lookup.trap_reason``
+``edit``          Per copy, the rules below
+================= ==========================================================
+
+The VLAN action of a copy to port ``p`` follows the queueing and editing rules
+of the interface specification. The table below gives it.
+
+============================================= ================
+Copy                                          ``vlan_action``
+============================================= ================
+``p`` is the CPU port, or ``record.directed`` ``VLAN_NONE``
+Tagged arrival, ``untagged_mask[p]`` set      ``VLAN_STRIP``
+Tagged arrival, ``untagged_mask[p]`` clear    ``VLAN_REWRITE``
+Untagged arrival, ``untagged_mask[p]`` set    ``VLAN_NONE``
+Untagged arrival, ``untagged_mask[p]`` clear  ``VLAN_ADD``
+============================================= ================
+
+The other edit fields are the same for every copy. ``vid``, ``pcp`` and
+``dei`` come from the lookup, ``rtag_seq`` from ``lookup.frer.rtag_seq``,
+``rtag_action`` is ``RTAG_KEEP``, and ``ts_request`` and ``ts_tag`` come from
+the record.
+
+3.1 Edited length
+-----------------
+
+Each copy also gets its length after the edit, which is the length the egress
+editor sends, FCS excluded. It is the stored length changed by the actions of
+the copy's edit as the following table states, and a result below 60 bytes is
+taken as 60 because the editor pads the frame to that length.
+
+================================== ==========
+Action                             Change
+================================== ==========
+``VLAN_ADD``                       +4 bytes
+``VLAN_STRIP``                     -4 bytes
+``VLAN_NONE``, ``VLAN_REWRITE``    0
+``RTAG_INSERT``                    +6 bytes
+``RTAG_STRIP``                     -6 bytes
+``RTAG_KEEP``                      0
+================================== ==========
+
+The edited length is computed in the access cycle of the enqueue and kept in
+the queue's head length, or in the link word of the copy ahead of it, so
+``qm_sch_head_len`` is the head frame's length after its edit. The
+descriptor's ``length`` field keeps the stored length, which the reader uses.
+An ``RTAG_STRIP`` is counted as done, as the reader counts it. A frame that
+carries no R-tag is therefore sent six bytes longer than its head length
+states.
+
+4 Storage
+=========
+
+4.1 RAMs
+--------
+
+The descriptor pool has ``NUM_DESC`` (``BUFFER_BYTES / 64``) entries. Queue
+contents are kept in four one-port RAMs (``arn_ram_1rw``), listed in the
+following table with their use by one enqueue and one dequeue.
+
+============== ============================== ============================ ============================
+RAM            Words                          Enqueue                      Dequeue
+============== ============================== ============================ ============================
+Descriptor     ``NUM_DESC``, descriptor and   Write the new descriptor     Read the head descriptor
+               timestamp-valid flag
+Link           ``NUM_DESC``, next pointer and Write the tail's link, when  Read the head's link
+               the next copy's edited length  the queue is not empty
+Free stack     ``NUM_DESC``, index            None, from the cache         None, to the cache
+Timestamp      ``8 x 64``, ``timestamp_t``    Write, CPU copies only       Read, CPU queues only
+============== ============================== ============================ ============================
+
+An enqueue or a dequeue owns the RAMs for one access cycle, so every RAM sees
+at most one access a cycle. When both wait, the dequeue goes first, and an
+enqueue that was refused in one cycle goes in the next. Sustained traffic
+needs at most 208 million enqueues a second (one port flooding 64-byte frames,
+seven ports of unicast) and at most 119 million dequeues a second (eight ports
+sending 64-byte frames), 327 million access cycles of the 450 million
+available.
+
+The link word holds the edited length of the copy it points to, so one read
+gives both the next head and its length, and the scheduler's head state is
+reloaded without a second read.
+
+4.2 Free list
+-------------
+
+Free descriptor indices are kept on a stack in the free-stack RAM, below a
+cache of eight registers. An enqueue takes its descriptor from the cache, a
+dequeue returns its descriptor to the cache, and neither touches the RAM. The
+cache is refilled from the RAM, one index a cycle with one cycle of latency,
+while it holds fewer than four indices including those in flight, and spills
+one index a cycle to the RAM while it holds more than six. Refill, spill and
+the sweep are the only RAM accesses, one a cycle at most, so allocation keeps
+up with one enqueue every cycle.
+
+After reset the sweep writes every index to the stack, one a cycle, and
+``qm_init_done`` rises when it ends. The sweep takes ``NUM_DESC`` cycles
+(16,384 in the default build, 4,096 at 256 KiB and 65,536 at 4 MiB). The cache
+fills in the first cycles after the sweep. When the pool is empty, expansion
+waits, the frame FIFOs fill and admission sees ``qm_bm_class_room`` fall.
+
+5 Queue State and Timing
+========================
+
+Head pointer, tail pointer, head length, head-valid flag and descriptor count
+of every queue are registers. ``qm_sch_head_valid`` and ``qm_sch_head_len``
+come straight from them, the head length being the edited length of
+section 3.1.
+
+A dequeue request is held until ``qm_sch_deq_ready``, which is high in the
+cycle the request is granted. The arbiter grants at most one request a cycle,
+round robin over the ``NUM_DEST`` requesters, and only a request whose queue
+shows a head. The cycles after a grant in cycle ``n`` are listed below.
+
+============ ==============================================================
+Cycle        Event
+============ ==============================================================
+``n``        ``qm_sch_deq_ready`` high
+``n + 1``    ``qm_sch_head_valid`` of the queue low, RAMs read
+``n + 3``    ``qm_bm_job_valid`` pulse, and ``qm_mgmt_cpu_meta_valid`` for
+             a CPU queue. ``qm_sch_head_valid`` high again with the next head
+             when the queue holds one
+============ ==============================================================
+
+Two grants to one queue are therefore at least three cycles apart. The job
+carries the channel ``2p`` (express) or ``2p + 1`` (``sch_qm_deq_pmac``) of
+port ``p``, ``CPU_CHANNEL`` for the CPU port, and ``sch_qm_deq_discard``.
+
+A link to an empty queue shows its head in the cycle after the link. An
+enqueue and a dequeue of the same queue can meet in any order with any number
+of entries queued. When the dequeue takes the last entry, the enqueue that
+follows starts a new list. When the dequeue is still reloading the head, the
+enqueue appends at the tail, which the dequeue does not change.
+
+6 CPU Timestamps
+================
+
+The CPU port has one timestamp FIFO of 64 entries per class queue, kept in the
+timestamp RAM. A copy linked to a CPU queue pushes the frame's timestamp, and
+the dequeue of that queue pops it and sends it with the descriptor's
+``trap_reason`` and ``ingress_port`` on ``qm_mgmt_cpu_meta``. A copy linked
+while its FIFO holds 64 entries gets no entry. It is still queued and sent,
+its sideband carries a timestamp of 0, and ERRORS.TS_LOST is set.
+
+7 Register Map
+==============
+
+Offsets are byte addresses inside the queue manager block. Every register is
+32 bits wide. Bits not listed read as 0 and ignore writes. An unknown offset,
+an unaligned access and a write to a read-only register answer with error 1.
+The registers are listed in the following table.
+
+=============== ============= ====== ============ =============================================
+Offset          Name          Access Reset        Description
+=============== ============= ====== ============ =============================================
+0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes served by the priority FIFO
+0x0004          STATUS        R      0x00000000   Bit 0, sweep done (``qm_init_done``)
+0x0008          ERRORS        RW1C   0x00000000   Bit 0 FIFO_OVERFLOW, a frame arrived at a full
+                                                  frame FIFO and was lost. Bit 1 TS_LOST, a CPU
+                                                  copy was linked with its timestamp FIFO full
+0x000C          FREE_DESC     R      0            Free descriptors, ``NUM_DESC`` after the sweep
+0x0010          FIFO_LEVEL    R      0x00000000   Bits 7:0 priority FIFO, bits 15:8 bulk FIFO,
+                                                  frames held
+0x0014          FIFO_PEAK     RW     0x00000000   Bits 7:0 and 15:8, highest level of each FIFO.
+                                                  A write restarts both from the present level
+0x0018          PARAMS        R      build        Bits 7:0 frame FIFO depth, bits 15:8
+                                                  timestamp FIFO depth, bits 23:16 ``NUM_QUEUES``
+0x1000 + 4 x q  QUEUE_COUNT   R      0x00000000   Descriptors in queue ``q``, for ``q`` below
+                                                  ``NUM_QUEUES``
+=============== ============= ====== ============ =============================================
+
+8 Verification
+==============
+
+The unit testbench ``dv/unit/qm`` runs with ``make unit-qm``. Its model keeps
+every queue in order and computes each descriptor and edit from the frame
+record. It checks every job, every CPU sideband word and, in every cycle, the
+head length of every queue that shows a head against the edited length it
+computes from the edit rules. The run fails unless head lengths of every VLAN
+action and padded heads have been checked. The cases are listed below.
+
+======================= =====================================================
+Case                    Checks
+======================= =====================================================
+registers               Reset values, unknown and read-only offsets
+edit length             The design's edited length function for every VLAN and
+                        R-tag action, lengths 0 to 199 and 9,000 to 9,222
+random                  Multicast masks, all requesters, discard dequeues,
+                        random request gaps, one frame in four of 60 to 70
+                        bytes so that stripped copies are padded
+same queue              A link and a grant of one queue in the same cycle with
+                        one, two and more entries queued
+room and priority       Room falls before the bulk FIFO overflows, the
+                        priority FIFO keeps its room, a priority copy behind a
+                        full bulk FIFO of broadcast frames reaches its queue
+                        head within six cycles
+timestamp overflow      70 copies to one CPU queue, the last six with
+                        timestamp 0, TS_LOST set and cleared
+pool exhaustion         One copy linked every cycle, expansion stops with the
+                        pool empty, FREE_DESC and every QUEUE_COUNT back to
+                        their reset values
+======================= =====================================================

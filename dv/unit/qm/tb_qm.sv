@@ -1,0 +1,715 @@
+// =============================================================================
+// tb_qm.sv : queue manager unit testbench
+// =============================================================================
+
+module tb_qm;
+
+  import arn_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Test constants
+  // ---------------------------------------------------------------------------
+  localparam int SEED          = 7;
+  localparam int WATCHDOG      = 400000;
+  localparam int ADMIT_DELAY   = 2;                            // room seen 3 cycles before the frame
+  localparam int TS_DEPTH      = 64;
+  localparam int ROOM_MARGIN   = 4;
+  localparam int FIFO_DEPTH    = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
+  localparam int LINK_LIMIT    = 6;                            // priority copy, cycles to its head
+  localparam int MIN_DATA      = 60;                           // padded length before the FCS
+
+  localparam logic [15:0] REG_PRIORITY   = 16'h0000;
+  localparam logic [15:0] REG_STATUS     = 16'h0004;
+  localparam logic [15:0] REG_ERRORS     = 16'h0008;
+  localparam logic [15:0] REG_FREE_DESC  = 16'h000C;
+  localparam logic [15:0] REG_FIFO_LEVEL = 16'h0010;
+  localparam logic [15:0] REG_FIFO_PEAK  = 16'h0014;
+  localparam logic [15:0] REG_WINDOW     = 16'h1000;
+
+  typedef struct {
+    descriptor_t desc;
+    timestamp_t  timestamp;
+    logic        has_ts;
+  } entry_t;
+
+  typedef struct {
+    int         port;
+    int         tclass;
+    logic       pmac;
+    logic       discard;
+    entry_t     entry;
+  } grant_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        qm_init_done;
+  logic                                        bm_qm_frame_valid;
+  frame_record_t                               bm_qm_frame;
+  class_mask_t                                 qm_bm_class_room;
+  logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid;
+  frame_len_t  [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_len;
+  logic        [NUM_DEST-1:0]                  sch_qm_deq_valid;
+  tclass_t     [NUM_DEST-1:0]                  sch_qm_deq_class;
+  logic        [NUM_DEST-1:0]                  sch_qm_deq_pmac;
+  logic        [NUM_DEST-1:0]                  sch_qm_deq_discard;
+  logic        [NUM_DEST-1:0]                  qm_sch_deq_ready;
+  logic                                        qm_bm_job_valid;
+  egress_job_t                                 qm_bm_job;
+  logic                                        qm_mgmt_cpu_meta_valid;
+  cpu_meta_t                                   qm_mgmt_cpu_meta;
+  reg_req_t                                    mgmt_qm_req;
+  reg_rsp_t                                    qm_mgmt_rsp;
+
+  arn_queue_manager dut (
+    .core_clk               (clk),
+    .core_rst_n             (rst_n),
+    .qm_init_done           (qm_init_done),
+    .bm_qm_frame_valid      (bm_qm_frame_valid),
+    .bm_qm_frame            (bm_qm_frame),
+    .qm_bm_class_room       (qm_bm_class_room),
+    .qm_sch_head_valid      (qm_sch_head_valid),
+    .qm_sch_head_len        (qm_sch_head_len),
+    .sch_qm_deq_valid       (sch_qm_deq_valid),
+    .sch_qm_deq_class       (sch_qm_deq_class),
+    .sch_qm_deq_pmac        (sch_qm_deq_pmac),
+    .sch_qm_deq_discard     (sch_qm_deq_discard),
+    .qm_sch_deq_ready       (qm_sch_deq_ready),
+    .qm_bm_job_valid        (qm_bm_job_valid),
+    .qm_bm_job              (qm_bm_job),
+    .qm_mgmt_cpu_meta_valid (qm_mgmt_cpu_meta_valid),
+    .qm_mgmt_cpu_meta       (qm_mgmt_cpu_meta),
+    .mgmt_qm_req            (mgmt_qm_req),
+    .qm_mgmt_rsp            (qm_mgmt_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, watchdog
+  // ---------------------------------------------------------------------------
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  entry_t model_q [NUM_DEST][NUM_CLASSES][$];
+  grant_t grant_q [$];
+  int     ts_held [NUM_CLASSES];                               // timestamp entries held
+  longint jobs_checked;
+  longint head_checks [4];                                     // per VLAN action
+  longint pad_checks;                                          // heads padded after a strip
+  longint metas_checked;
+
+  function automatic int popcount(port_mask_t mask);
+    int n = 0;
+    for (int i = 0; i < NUM_DEST; i++) begin
+      n += int'(mask[i]);
+    end
+    return n;
+  endfunction
+
+  function automatic descriptor_t expect_desc(frame_record_t rec, int port);
+    descriptor_t d;
+    d.head         = rec.head;
+    d.length       = rec.length;
+    d.tclass       = rec.lookup.tclass;
+    d.multicast    = popcount(rec.admit_mask) > 1;
+    d.ingress_port = rec.ingress_port;
+    d.trap_reason  = rec.lookup.trap_reason;
+    if (port == CPU_PORT || rec.directed) begin
+      d.edit.vlan_action = VLAN_NONE;
+    end else if (rec.lookup.tagged_in) begin
+      d.edit.vlan_action = rec.lookup.untagged_mask[port] ? VLAN_STRIP : VLAN_REWRITE;
+    end else begin
+      d.edit.vlan_action = rec.lookup.untagged_mask[port] ? VLAN_NONE : VLAN_ADD;
+    end
+    d.edit.vid         = rec.lookup.vid;
+    d.edit.pcp         = rec.lookup.pcp;
+    d.edit.dei         = rec.lookup.dei;
+    d.edit.rtag_action = RTAG_KEEP;
+    d.edit.rtag_seq    = rec.lookup.frer.rtag_seq;
+    d.edit.ts_request  = rec.ts_request;
+    d.edit.ts_tag      = rec.ts_tag;
+    return d;
+  endfunction
+
+  // Length on the wire without the FCS: a VLAN tag is 4 bytes, an R-tag 6,
+  // and a short result is padded.
+  function automatic int edited_len(int length, edit_t edit);
+    int n = length;
+    if (edit.vlan_action == VLAN_ADD) n += 4;
+    if (edit.vlan_action == VLAN_STRIP) n -= 4;
+    if (edit.rtag_action == RTAG_INSERT) n += 6;
+    if (edit.rtag_action == RTAG_STRIP) n -= 6;
+    return (n < MIN_DATA) ? MIN_DATA : n;
+  endfunction
+
+  function automatic int queued_total();
+    int n = 0;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        n += model_q[p][c].size();
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic fail(string msg);
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    $fatal(1, "mismatch");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frame source, after the admission delay
+  // ---------------------------------------------------------------------------
+  frame_record_t pend_rec   [ADMIT_DELAY];
+  logic          pend_valid [ADMIT_DELAY];
+  frame_record_t next_rec;
+  logic          next_valid;
+
+  function automatic frame_record_t make_frame(int tclass, port_mask_t mask);
+    frame_record_t r;
+    r                             = '0;
+    r.ingress_port                = port_t'($urandom_range(NUM_DEST - 1));
+    r.channel                     = chan_t'($urandom_range(NUM_CHANNELS - 1));
+    r.head                        = cell_addr_t'($urandom());
+    r.length                      = frame_len_t'(($urandom_range(3) == 0) ? $urandom_range(70, 60)
+                                                                           : $urandom_range(9212, 60));
+    r.cells                       = cell_count_t'(1);
+    r.timestamp                   = {$urandom(), $urandom(), 14'($urandom())};
+    r.lookup.tclass               = tclass_t'(tclass);
+    r.lookup.pcp                  = 3'($urandom());
+    r.lookup.dei                  = 1'($urandom());
+    r.lookup.vid                  = 12'($urandom());
+    r.lookup.tagged_in            = 1'($urandom());
+    r.lookup.untagged_mask        = port_mask_t'({$urandom(), $urandom()});
+    r.lookup.trap_reason          = trap_reason_t'($urandom_range(3));
+    r.lookup.frer.rtag_seq        = 16'($urandom());
+    r.directed                    = ($urandom_range(7) == 0);
+    r.ts_request                  = 1'($urandom());
+    r.ts_tag                      = 8'($urandom());
+    r.admit_mask                  = mask;
+    return r;
+  endfunction
+
+  function automatic port_mask_t random_mask();
+    port_mask_t m;
+    if ($urandom_range(3) == 0) begin
+      m = '1;
+      m[$urandom_range(NUM_DEST - 1)] = 1'b0;
+    end else if ($urandom_range(3) == 0) begin
+      m = port_mask_t'({$urandom(), $urandom()});
+      if (m == '0) m[0] = 1'b1;
+    end else begin
+      m = '0;
+      m[$urandom_range(NUM_DEST - 1)] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Queue a frame for the model and the DUT. A copy to a CPU queue carries a
+  // timestamp while fewer than TS_DEPTH timestamp entries are held.
+  task automatic model_push(frame_record_t rec);
+    entry_t e;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      if (rec.admit_mask[p]) begin
+        e.desc      = expect_desc(rec, p);
+        e.timestamp = rec.timestamp;
+        e.has_ts    = 1'b0;
+        if (p == CPU_PORT) begin
+          e.has_ts = (ts_held[rec.lookup.tclass] < TS_DEPTH);
+          if (e.has_ts) ts_held[rec.lookup.tclass]++;
+        end
+        model_q[p][rec.lookup.tclass].push_back(e);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Requesters
+  // ---------------------------------------------------------------------------
+  int  req_wait     [NUM_DEST];
+  int  req_idle_max;                                           // 0 to 3, or negative: off
+  bit  req_enable   [NUM_DEST];
+  bit  allow_discard;
+
+  // ---------------------------------------------------------------------------
+  // Same-queue event counters
+  // ---------------------------------------------------------------------------
+  longint same_queue_events [3];                               // 1, 2, more entries at the grant
+
+  // ---------------------------------------------------------------------------
+  // Cycle process: checks, requesters, frame delivery
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sch_qm_deq_valid   <= '0;
+      sch_qm_deq_class   <= '0;
+      sch_qm_deq_pmac    <= '0;
+      sch_qm_deq_discard <= '0;
+    end else begin
+      // head state against the model
+      for (int p = 0; p < NUM_DEST; p++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (qm_sch_head_valid[p][c]) begin
+            if (model_q[p][c].size() == 0) begin
+              fail($sformatf("head valid on empty queue %0d/%0d", p, c));
+            end else if (int'(qm_sch_head_len[p][c])
+                         != edited_len(model_q[p][c][0].desc.length, model_q[p][c][0].desc.edit)) begin
+              fail($sformatf("queue %0d/%0d head length %0d, expected %0d", p, c, qm_sch_head_len[p][c],
+                             edited_len(model_q[p][c][0].desc.length, model_q[p][c][0].desc.edit)));
+            end else begin
+              head_checks[int'(model_q[p][c][0].desc.edit.vlan_action)]++;
+              if (int'(qm_sch_head_len[p][c]) == MIN_DATA
+                  && model_q[p][c][0].desc.length > MIN_DATA) begin
+                pad_checks++;
+              end
+            end
+          end
+        end
+      end
+
+      // same-queue link and grant in one cycle
+      if (dut.enq_a_q && (qm_sch_deq_ready[dut.port_a_q])
+          && (sch_qm_deq_class[dut.port_a_q] == dut.class_a_q)) begin
+        int n;
+        n = int'(dut.count_a);
+        same_queue_events[(n >= 3) ? 2 : n - 1]++;
+      end
+
+      // handshakes
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (sch_qm_deq_valid[p] && qm_sch_deq_ready[p]) begin
+          grant_t g;
+          g.port    = p;
+          g.tclass  = int'(sch_qm_deq_class[p]);
+          g.pmac    = sch_qm_deq_pmac[p];
+          g.discard = sch_qm_deq_discard[p];
+          if (model_q[p][g.tclass].size() == 0) fail("dequeue granted on an empty model queue");
+          g.entry   = model_q[p][g.tclass].pop_front();
+          grant_q.push_back(g);
+          sch_qm_deq_valid[p] <= 1'b0;
+          req_wait[p]         <= (req_idle_max > 0) ? $urandom_range(req_idle_max) : 0;
+        end
+      end
+
+      // jobs
+      if (qm_bm_job_valid) begin
+        grant_t  g;
+        entry_t  e;
+        chan_t   chan;
+        if (grant_q.size() == 0) fail("job without a dequeue");
+        g = grant_q.pop_front();
+        e = g.entry;
+        chan = (g.port == CPU_PORT) ? chan_t'(CPU_CHANNEL) : chan_t'(2 * g.port + int'(g.pmac));
+        if (qm_bm_job.channel != chan) fail($sformatf("job channel %0d, expected %0d", qm_bm_job.channel, chan));
+        if (qm_bm_job.discard != g.discard) fail("job discard flag");
+        if (qm_bm_job.desc != e.desc) begin
+          fail($sformatf("queue %0d/%0d descriptor %h, expected %h", g.port, g.tclass, qm_bm_job.desc, e.desc));
+        end
+        if (g.port == CPU_PORT) begin
+          if (!qm_mgmt_cpu_meta_valid) fail("CPU dequeue without sideband");
+          if (qm_mgmt_cpu_meta.timestamp != (e.has_ts ? e.timestamp : '0)) fail($sformatf("CPU timestamp %h, expected %h (has %0d, held %0d, class %0d)", qm_mgmt_cpu_meta.timestamp, e.timestamp, e.has_ts, ts_held[g.tclass], g.tclass));
+          if (qm_mgmt_cpu_meta.trap_reason != e.desc.trap_reason) fail("CPU trap reason");
+          if (qm_mgmt_cpu_meta.ingress_port != e.desc.ingress_port) fail("CPU ingress port");
+          if (e.has_ts) ts_held[g.tclass]--;
+          metas_checked++;
+        end else if (qm_mgmt_cpu_meta_valid) begin
+          fail("sideband on a port dequeue");
+        end
+        jobs_checked++;
+      end else if (qm_mgmt_cpu_meta_valid) begin
+        fail("sideband without a job");
+      end
+
+      // new requests
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (!(sch_qm_deq_valid[p] && qm_sch_deq_ready[p]) && !sch_qm_deq_valid[p] && req_enable[p]
+            && req_idle_max >= 0) begin
+          if (req_wait[p] > 0) begin
+            req_wait[p] <= req_wait[p] - 1;
+          end else if (qm_sch_head_valid[p] != '0) begin
+            int c;
+            do c = $urandom_range(NUM_CLASSES - 1); while (!qm_sch_head_valid[p][c]);
+            sch_qm_deq_valid[p]   <= 1'b1;
+            sch_qm_deq_class[p]   <= tclass_t'(c);
+            sch_qm_deq_pmac[p]    <= (p == CPU_PORT) ? 1'b0 : 1'($urandom());
+            sch_qm_deq_discard[p] <= (p == CPU_PORT || !allow_discard) ? 1'b0 : ($urandom_range(7) == 0);
+          end
+        end
+      end
+    end
+
+    // frame delivery after the admission delay
+    if (!rst_n) begin
+      bm_qm_frame_valid <= 1'b0;
+      for (int i = 0; i < ADMIT_DELAY; i++) pend_valid[i] <= 1'b0;
+    end else begin
+      bm_qm_frame_valid <= pend_valid[ADMIT_DELAY-1];
+      bm_qm_frame       <= pend_rec[ADMIT_DELAY-1];
+      if (pend_valid[ADMIT_DELAY-1]) begin
+        model_push(pend_rec[ADMIT_DELAY-1]);
+      end
+      for (int i = ADMIT_DELAY - 1; i > 0; i--) begin
+        pend_valid[i] <= pend_valid[i-1];
+        pend_rec[i]   <= pend_rec[i-1];
+      end
+      pend_valid[0] <= next_valid;
+      pend_rec[0]   <= next_rec;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task automatic reg_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    mgmt_qm_req.valid = 1'b1;
+    mgmt_qm_req.write = write;
+    mgmt_qm_req.addr  = addr;
+    mgmt_qm_req.wdata = wdata;
+    do @(negedge clk); while (!qm_mgmt_rsp.ready);
+    rdata = qm_mgmt_rsp.rdata;
+    error = qm_mgmt_rsp.error;
+    mgmt_qm_req.valid = 1'b0;
+  endtask
+
+  task automatic reg_read_expect(logic [15:0] addr, logic [31:0] expected, logic [31:0] mask);
+    logic [31:0] d;
+    logic        e;
+    reg_access(1'b0, addr, '0, d, e);
+    if (e) fail($sformatf("read of %h answered error", addr));
+    if ((d & mask) != (expected & mask)) fail($sformatf("register %h = %h, expected %h", addr, d, expected));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  // Offer one frame this cycle if its class has room, as admission would.
+  // Stimulus changes at the falling edge, the design samples at the rising one.
+  task automatic offer(frame_record_t rec);
+    next_valid = qm_bm_class_room[rec.lookup.tclass] && (rec.admit_mask != '0);
+    next_rec   = rec;
+    @(negedge clk);
+    next_valid = 1'b0;
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    req_idle_max = 0;
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b1;
+    while ((queued_total() != 0 || grant_q.size() != 0 || pend_busy()) && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    idle(8);
+    if (queued_total() != 0) fail("queues did not drain");
+  endtask
+
+  function automatic bit pend_busy();
+    bit b = next_valid || bm_qm_frame_valid;
+    for (int i = 0; i < ADMIT_DELAY; i++) b |= pend_valid[i];
+    return b;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  task automatic case_registers();
+    logic [31:0] d;
+    logic        e;
+    reg_read_expect(REG_PRIORITY, 32'h0000_00C0, 32'hFFFF_FFFF);
+    reg_read_expect(REG_STATUS, 32'h1, 32'h1);
+    reg_read_expect(REG_FREE_DESC, NUM_DESC, 32'hFFFF_FFFF);
+    reg_read_expect(REG_ERRORS, 32'h0, 32'h3);
+    reg_access(1'b0, 16'h0100, '0, d, e);
+    if (!e) fail("unknown offset answered without error");
+    reg_access(1'b0, REG_WINDOW + 16'(4 * NUM_QUEUES), '0, d, e);
+    if (!e) fail("window offset past the last queue answered without error");
+    reg_access(1'b1, REG_FREE_DESC, 32'h5, d, e);
+    if (!e) fail("write to a read-only register answered without error");
+    reg_access(1'b1, REG_PRIORITY, 32'h0000_00E0, d, e);
+    reg_read_expect(REG_PRIORITY, 32'h0000_00E0, 32'hFF);
+    reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
+    $display("case registers: done");
+  endtask
+
+  // The design's edited length against the model for every VLAN and R-tag
+  // action, over short, padded and the longest lengths. Expansion produces
+  // RTAG_KEEP only, so the R-tag actions are reached here alone.
+  task automatic case_edit_length();
+    edit_t e;
+    int    n;
+    int    got;
+    e = '0;
+    n = 0;
+    for (int v = 0; v < 4; v++) begin
+      for (int r = 0; r < 3; r++) begin
+        e.vlan_action = vlan_action_t'(v);
+        e.rtag_action = rtag_action_t'(r);
+        for (int length = 0; length <= 9222; length++) begin
+          if (length == 200) length = 9000;
+          got = int'(arn_qm_pkg::edited_length(frame_len_t'(length), e.vlan_action, e.rtag_action));
+          if (got != edited_len(length, e)) begin
+            fail($sformatf("edited length of %0d bytes with VLAN %0d R-tag %0d is %0d, expected %0d",
+                           length, v, r, got, edited_len(length, e)));
+          end
+          n++;
+        end
+      end
+    end
+    $display("case edit length: %0d lengths checked", n);
+  endtask
+
+  // CPU copies are refused, as admission would, before a CPU queue holds
+  // more copies than its timestamp FIFO. The overflow has its own case.
+  task automatic case_random(int frames, int idle_max, bit discard);
+    frame_record_t rec;
+    req_idle_max  = idle_max;
+    allow_discard = discard;
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b1;
+    for (int i = 0; i < frames; i++) begin
+      rec = make_frame($urandom_range(NUM_CLASSES - 1), random_mask());
+      if (model_q[CPU_PORT][rec.lookup.tclass].size() >= TS_DEPTH - 8) begin
+        rec.admit_mask[CPU_PORT] = 1'b0;
+      end
+      offer(rec);
+      if ($urandom_range(3) == 0) idle($urandom_range(6));
+    end
+    drain();
+    $display("case random (%0d frames, idle %0d): %0d jobs checked", frames, idle_max, jobs_checked);
+  endtask
+
+  // One queue at a time, a link and a dequeue are brought together at every
+  // offset, with one, two and many entries queued.
+  task automatic case_same_queue();
+    int port;
+    int tclass;
+    port_mask_t m;
+    allow_discard = 1'b1;
+    for (int n = 0; n < 400; n++) begin
+      int depth  = $urandom_range(3);
+      int gap    = $urandom_range(6);
+      int offset = $urandom_range(12);
+      port   = $urandom_range(NUM_DEST - 1);
+      tclass = $urandom_range(NUM_CLASSES - 1);
+      m      = '0;
+      m[port] = 1'b1;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      req_idle_max = 0;
+      for (int i = 0; i < depth; i++) offer(make_frame(tclass, m));
+      idle(12);
+      fork
+        begin
+          offer(make_frame(tclass, m));
+          idle(gap);
+          offer(make_frame(tclass, m));
+        end
+        begin
+          idle(offset);
+          req_enable[port] = 1'b1;
+        end
+      join
+      idle(16);
+      drain();
+    end
+    // Back-to-back frames on one queue with the requester always ready.
+    for (int n = 0; n < 200; n++) begin
+      port   = $urandom_range(NUM_DEST - 1);
+      tclass = $urandom_range(NUM_CLASSES - 1);
+      m      = '0;
+      m[port] = 1'b1;
+      req_idle_max = 0;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p == port);
+      repeat ($urandom_range(6, 1)) offer(make_frame(tclass, m));
+      idle($urandom_range(5));
+    end
+    drain();
+    $display("case same queue: link and grant together with 1/2/more entries: %0d/%0d/%0d",
+             same_queue_events[0], same_queue_events[1], same_queue_events[2]);
+    if (same_queue_events[0] == 0 || same_queue_events[1] == 0 || same_queue_events[2] == 0) begin
+      fail("same-queue link and dequeue not reached for every depth");
+    end
+  endtask
+
+  // The bulk FIFO is filled with broadcast frames until its room flag falls,
+  // then one priority unicast frame must reach its queue head at once.
+  task automatic case_room_and_priority();
+    logic [31:0] d;
+    logic        e;
+    bit          saw_low;
+    int          waited;
+    int          target;
+    port_mask_t  bcast;
+    port_mask_t  single;
+    int          bulk_level;
+
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    bcast   = '1;
+    bcast[0] = 1'b0;
+    saw_low = 1'b0;
+    for (int i = 0; i < 4 * FIFO_DEPTH; i++) begin
+      offer(make_frame(1, bcast));
+      if (!qm_bm_class_room[1]) saw_low = 1'b1;
+      // room of a class and the level of its FIFO agree
+      bulk_level = int'(dut.fifo_level[1]);
+      if (qm_bm_class_room[1] != (bulk_level <= FIFO_DEPTH - ROOM_MARGIN)) fail("bulk room flag");
+      if (!qm_bm_class_room[7]) fail("priority room fell with bulk traffic");
+    end
+    if (!saw_low) fail("bulk room never fell");
+
+    // the priority copy overtakes the queued broadcast copies
+    target  = NUM_DEST - 1;
+    single  = '0;
+    single[target] = 1'b1;
+    bulk_level = int'(dut.fifo_level[1]);
+    offer(make_frame(7, single));
+    waited = 0;
+    while (!qm_sch_head_valid[target][7]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200) fail("priority copy never linked");
+    end
+    $display("case priority: %0d bulk frames (%0d copies) queued, priority copy at its head %0d cycles after delivery",
+             bulk_level, bulk_level * popcount(bcast), waited - ADMIT_DELAY);
+    if (waited - ADMIT_DELAY > LINK_LIMIT) fail("priority copy waited behind bulk copies");
+
+    reg_access(1'b0, REG_FIFO_PEAK, '0, d, e);
+    if (int'(d[15:8]) < FIFO_DEPTH - ROOM_MARGIN) fail("bulk FIFO peak below the room threshold");
+    $display("case room: bulk FIFO peak %0d of %0d entries", d[15:8], FIFO_DEPTH);
+    drain();
+    if (!qm_bm_class_room[1]) fail("bulk room did not return");
+    reg_access(1'b1, REG_FIFO_PEAK, '0, d, e);
+    reg_read_expect(REG_FIFO_PEAK, 32'h0, 32'hFFFF);
+  endtask
+
+  // Every descriptor is taken with no dequeue, links stop, and all return.
+  task automatic case_pool_exhaustion();
+    logic [31:0] d;
+    logic        e;
+    int          linked;
+    int          window;
+    int          stalled;
+    port_mask_t  bcast;
+
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    bcast = '1;
+    bcast[CPU_PORT] = 1'b0;
+    linked = 0;
+    window = 0;
+    stalled = 0;
+    // one copy linked every cycle while copies wait
+    while (queued_total() < NUM_DESC + 3 * NUM_DEST) begin
+      offer(make_frame($urandom_range(5), bcast));
+      if (dut.u_free_list.free_regs_count > 64 && queued_total() > 64 && dut.fifo_level[1] > 1) begin
+        window++;
+        linked += int'(dut.enq_a_q);
+      end
+    end
+    for (int i = 0; i < 4 * FIFO_DEPTH * NUM_DEST && dut.u_free_list.free_regs_count != 0; i++) idle(1);
+    idle(64);
+    reg_access(1'b0, REG_FREE_DESC, '0, d, e);
+    if (d != 0) fail($sformatf("free count %0d with the pool exhausted", d));
+    for (int p = 0; p < NUM_DEST; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        reg_access(1'b0, REG_WINDOW + 16'(4 * (p * NUM_CLASSES + c)), '0, d, e);
+        if (e) fail("count window error");
+        if (int'(d) > model_q[p][c].size()) fail("queue count above model");
+      end
+    end
+    stalled = int'(dut.fifo_level[1]);
+    $display("case pool: links per cycle %0d/%0d, %0d frames waiting with the pool empty", linked, window, stalled);
+    if (linked != window) fail("link rate below one copy a cycle");
+    if (stalled == 0) fail("frames did not wait for descriptors");
+    drain();
+    reg_read_expect(REG_FREE_DESC, NUM_DESC, 32'hFFFF_FFFF);
+    for (int p = 0; p < NUM_DEST; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        reg_read_expect(REG_WINDOW + 16'(4 * (p * NUM_CLASSES + c)), 32'h0, 32'hFFFF_FFFF);
+      end
+    end
+    $display("case pool: free count back to %0d", NUM_DESC);
+  endtask
+
+  // A CPU queue holds more copies than its timestamp FIFO.
+  task automatic case_timestamp_overflow();
+    port_mask_t m;
+    logic [31:0] d;
+    logic        e;
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    m = '0;
+    m[CPU_PORT] = 1'b1;
+    for (int i = 0; i < TS_DEPTH + 6; i++) offer(make_frame(2, m));
+    idle(20);
+    reg_read_expect(REG_ERRORS, 32'h2, 32'h2);
+    drain();
+    reg_access(1'b1, REG_ERRORS, 32'h3, d, e);
+    reg_read_expect(REG_ERRORS, 32'h0, 32'h3);
+    $display("case timestamp FIFO: overflow flagged, %0d sideband words checked", metas_checked);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($urandom(SEED));
+    rst_n              = 1'b0;
+    cycle              = 0;
+    next_valid         = 1'b0;
+    next_rec           = '0;
+    mgmt_qm_req        = '0;
+    req_idle_max       = 0;
+    allow_discard      = 1'b0;
+    pad_checks         = 0;
+    foreach (head_checks[a]) head_checks[a] = 0;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      req_wait[p]   = 0;
+      req_enable[p] = 1'b0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!qm_init_done) @(negedge clk);
+    $display("init sweep: %0d cycles", cycle - 5);
+
+    case_registers();
+    case_edit_length();
+    case_random(3000, 3, 1'b1);
+    case_random(3000, 40, 1'b1);
+    case_same_queue();
+    case_room_and_priority();
+    case_timestamp_overflow();
+    case_pool_exhaustion();
+    case_random(2000, 0, 1'b0);
+
+    reg_read_expect(REG_FREE_DESC, NUM_DESC, 32'hFFFF_FFFF);
+    reg_read_expect(REG_ERRORS, 32'h0, 32'h3);
+    reg_read_expect(REG_FIFO_LEVEL, 32'h0, 32'hFFFF);
+    $display("jobs checked %0d, CPU sideband checked %0d", jobs_checked, metas_checked);
+    $display("head lengths checked per VLAN action %0d/%0d/%0d/%0d, %0d padded after a strip",
+             head_checks[0], head_checks[1], head_checks[2], head_checks[3], pad_checks);
+    foreach (head_checks[a]) begin
+      if (head_checks[a] == 0) fail($sformatf("no head length checked for VLAN action %0d", a));
+    end
+    if (pad_checks == 0) fail("no padded head length checked");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

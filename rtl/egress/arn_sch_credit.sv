@@ -1,0 +1,73 @@
+// =============================================================================
+// arn_sch_credit.sv : credit-based shaper credit of one class
+// =============================================================================
+
+module arn_sch_credit
+  import arn_pkg::*;
+  import arn_sch_pkg::*;
+(
+  input  logic                core_clk,
+  input  logic                core_rst_n,
+
+  input  logic                regs_credit_enable,
+  input  logic [SLOPE_W-1:0]  regs_credit_idle_slope,
+  input  logic                sel_credit_backlog,
+  input  logic                sel_credit_gate_open,
+  input  logic                sel_credit_charge,
+  input  frame_len_t          sel_credit_length,
+
+  output credit_t             credit_sel_credit,
+  output logic                credit_sel_ok
+);
+
+  localparam credit_t CREDIT_MAX = {1'b0, {(CREDIT_W - 1){1'b1}}};
+
+  credit_t credit_q;
+  credit_t credit_next;
+  credit_t frame_bits;
+  credit_t charge;
+  credit_t charged;
+  credit_t raised;
+  credit_t slope;
+  logic    raised_wrapped;
+
+  // (length + 24) bytes as bits, in the credit fixed point
+  assign frame_bits = credit_t'({(CREDIT_W - WIRE_W - 3 - FRAC_W)'(0),
+                                 WIRE_W'(sel_credit_length) + WIRE_W'(TX_OVERHEAD),
+                                 3'b000, FRAC_W'(0)});
+  assign slope      = credit_t'(regs_credit_idle_slope);
+  assign charge     = sel_credit_charge ? frame_bits : '0;
+
+  // Both sums come straight from the register, so neither waits for the other.
+  assign charged        = credit_q - charge;
+  assign raised         = credit_q + slope - charge;
+  assign raised_wrapped = !charged[CREDIT_W-1] && raised[CREDIT_W-1];
+
+  // Credit is held while the gate is closed. With the queue empty a positive
+  // credit is dropped and a negative one still recovers, stopping at zero.
+  always_comb begin
+    if (!regs_credit_enable) begin
+      credit_next = '0;
+    end else if (!sel_credit_gate_open) begin
+      credit_next = charged;
+    end else if (sel_credit_backlog) begin
+      credit_next = raised_wrapped ? CREDIT_MAX : raised;
+    end else if (charged[CREDIT_W-1]) begin
+      credit_next = raised[CREDIT_W-1] ? raised : '0;
+    end else begin
+      credit_next = '0;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      credit_q <= '0;
+    end else if (regs_credit_enable || (credit_q != '0)) begin
+      credit_q <= credit_next;
+    end
+  end
+
+  assign credit_sel_credit = credit_q;
+  assign credit_sel_ok     = !credit_q[CREDIT_W-1];
+
+endmodule

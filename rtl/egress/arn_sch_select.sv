@@ -1,0 +1,356 @@
+// =============================================================================
+// arn_sch_select.sv : eligibility, class selection and dequeue request
+// =============================================================================
+
+module arn_sch_select
+  import arn_pkg::*;
+  import arn_sch_pkg::*;
+(
+  input  logic                                    core_clk,
+  input  logic                                    core_rst_n,
+
+  // configuration and gate state
+  input  sch_config_t                             regs_sel_config,
+  input  class_mask_t                             gate_sel_open,
+  input  open_bytes_t [NUM_CLASSES-1:0]           gate_sel_open_bytes,
+
+  // queue heads and dequeue
+  input  logic        [NUM_CLASSES-1:0]           qm_sch_head_valid,
+  input  frame_len_t  [NUM_CLASSES-1:0]           qm_sch_head_len,
+  output logic                                    sch_qm_deq_valid,
+  output tclass_t                                 sch_qm_deq_class,
+  output logic                                    sch_qm_deq_pmac,
+  output logic                                    sch_qm_deq_discard,
+  input  logic                                    qm_sch_deq_ready,
+  input  logic        [1:0]                       bm_sch_job_done,
+  output logic                                    sch_mgmt_sdu_drop,
+
+  // status
+  output credit_t     [NUM_CLASSES-1:0]           sel_regs_credit,
+  output deficit_t    [NUM_CLASSES-1:0]           sel_regs_deficit,
+  output logic        [1:0][1:0]                  sel_regs_jobs,
+  output logic        [15:0]                      sel_regs_owed
+);
+
+  localparam int EXPRESS = 0;
+  localparam int PMAC    = 1;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  // line model
+  logic        [OWED_W-1:0]               owed_q;
+  logic        [OWED_W-1:0]               owed_added;
+  logic        [OWED_W-1:0]               owed_next;
+  logic        [15:0]                     owed_bytes;
+
+  // jobs and request
+  logic        [1:0][1:0]                 jobs_q;
+  logic        [1:0]                      chan_room;
+  logic                                   handshake;
+  logic        [1:0]                      settle_q;
+  logic                                   select_idle;
+
+  // eligibility, registered
+  logic        [NUM_CLASSES-1:0]          class_pmac;
+  logic        [NUM_CLASSES-1:0]          credit_ok;
+  credit_t     [NUM_CLASSES-1:0]          credit;
+  logic        [NUM_CLASSES-1:0]          fit;
+  logic        [NUM_CLASSES-1:0]          oversize;
+  logic        [NUM_CLASSES-1:0]          base_ok;
+  logic        [NUM_CLASSES-1:0]          strict_ready_q;
+  logic        [NUM_CLASSES-1:0]          best_ready_q;
+  logic        [NUM_CLASSES-1:0]          discard_ready_q;
+  logic                                   near_free_q;
+
+  // selection
+  logic        [NUM_CLASSES-1:0]          sel_set      [2];
+  logic        [NUM_CLASSES-1:0]          sel_strict   [2];
+  logic        [NUM_CLASSES-1:0]          sel_best     [2];
+  tclass_t     [1:0]                      ring_q;
+  tclass_t     [1:0]                      ring_next;
+  logic        [1:0]                      ring_send;
+  logic        [1:0]                      ring_advance;
+  deficit_t    [NUM_CLASSES-1:0]          deficit_q;
+  logic                                   pick_valid;
+  tclass_t                                pick_class;
+  logic                                   pick_discard;
+  logic                                   pick_charge;
+  logic                                   advance_valid;
+  logic                                   advance_ring;
+  logic                                   charge_q;
+  tclass_t                                charge_class_q;
+  frame_len_t                             charge_len_q;
+  logic        [WIRE_W-1:0]               charge_wire_q;
+  logic        [NUM_CLASSES-1:0]          backlog;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic tclass_t highest(logic [NUM_CLASSES-1:0] mask);
+    tclass_t c = '0;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      if (mask[i]) begin
+        c = tclass_t'(i);
+      end
+    end
+    return c;
+  endfunction
+
+  // first set bit after start, wrapping round to start itself last
+  function automatic tclass_t next_after(logic [NUM_CLASSES-1:0] mask, tclass_t start);
+    logic [2*NUM_CLASSES-1:0] doubled;
+    logic [2*NUM_CLASSES-1:0] upper;
+    logic [2*NUM_CLASSES-1:0] first;
+    tclass_t                  c;
+    doubled = {mask, mask};
+    upper   = doubled & ({(2*NUM_CLASSES){1'b1}} << (32'(start) + 1));
+    first   = upper & (~upper + 1'b1);
+    c       = '0;
+    for (int i = 0; i < 2 * NUM_CLASSES; i++) begin
+      if (first[i]) begin
+        c = tclass_t'(i % NUM_CLASSES);
+      end
+    end
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line model
+  // ---------------------------------------------------------------------------
+  // Bytes owed to the line by frames already selected, drained at line rate.
+  assign owed_added = charge_q ? OWED_W'({charge_wire_q, FRAC_W'(0)}) : '0;
+  assign owed_next  = (owed_q > OWED_W'(regs_sel_config.line_rate))
+                      ? owed_q - OWED_W'(regs_sel_config.line_rate) + owed_added : owed_added;
+  assign owed_bytes = owed_q[OWED_W-1:FRAC_W];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      owed_q <= '0;
+    end else if ((owed_q != '0) || charge_q) begin
+      owed_q <= owed_next;
+    end
+  end
+
+  assign sel_regs_owed = owed_bytes;
+
+  // ---------------------------------------------------------------------------
+  // Outstanding jobs per channel
+  // ---------------------------------------------------------------------------
+  assign handshake = sch_qm_deq_valid && qm_sch_deq_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      jobs_q <= '0;
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if ((handshake && (sch_qm_deq_pmac == ch[0])) != bm_sch_job_done[ch]) begin
+          jobs_q[ch] <= bm_sch_job_done[ch] ? jobs_q[ch] - 1'b1 : jobs_q[ch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign chan_room[EXPRESS] = (jobs_q[EXPRESS] < 2'(JOB_LIMIT));
+  assign chan_room[PMAC]    = (jobs_q[PMAC] < 2'(JOB_LIMIT));
+  assign sel_regs_jobs      = jobs_q;
+
+  // ---------------------------------------------------------------------------
+  // Credit-based shapers
+  // ---------------------------------------------------------------------------
+  // The class just dequeued counts as waiting until its next head shows.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      backlog[c] = qm_sch_head_valid[c]
+                   || ((sch_qm_deq_valid || (settle_q != '0)) && (sch_qm_deq_class == tclass_t'(c)));
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
+    arn_sch_credit u_credit (
+      .core_clk               (core_clk),
+      .core_rst_n             (core_rst_n),
+      .regs_credit_enable     (regs_sel_config.mode[c] == MODE_CBS),
+      .regs_credit_idle_slope (regs_sel_config.idle_slope[c]),
+      .sel_credit_backlog     (backlog[c]),
+      .sel_credit_gate_open   (gate_sel_open[c]),
+      .sel_credit_charge      (charge_q && (charge_class_q == tclass_t'(c))),
+      .sel_credit_length      (charge_len_q),
+      .credit_sel_credit      (credit[c]),
+      .credit_sel_ok          (credit_ok[c])
+    );
+  end
+
+  assign sel_regs_credit = credit;
+
+  // ---------------------------------------------------------------------------
+  // Eligibility
+  // ---------------------------------------------------------------------------
+  assign class_pmac = regs_sel_config.pmac_mask;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oversize[c] = qm_sch_head_valid[c] && (qm_sch_head_len[c] > regs_sel_config.max_sdu[c]);
+      fit[c]      = (OPEN_W'(owed_bytes) + OPEN_W'(qm_sch_head_len[c])
+                     + OPEN_W'(regs_sel_config.overhead) + OPEN_W'(regs_sel_config.guard_band))
+                    <= gate_sel_open_bytes[c];
+      base_ok[c]  = qm_sch_head_valid[c] && gate_sel_open[c] && fit[c] && !oversize[c]
+                    && chan_room[class_pmac[c]];
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      strict_ready_q  <= '0;
+      best_ready_q    <= '0;
+      discard_ready_q <= '0;
+      near_free_q     <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        unique case (regs_sel_config.mode[c])
+          MODE_CBS: begin
+            strict_ready_q[c] <= base_ok[c] && credit_ok[c];
+            best_ready_q[c]   <= 1'b0;
+          end
+          MODE_BEST: begin
+            strict_ready_q[c] <= 1'b0;
+            best_ready_q[c]   <= base_ok[c];
+          end
+          default: begin
+            strict_ready_q[c] <= base_ok[c];
+            best_ready_q[c]   <= 1'b0;
+          end
+        endcase
+        discard_ready_q[c] <= oversize[c] && chan_room[class_pmac[c]];
+      end
+      near_free_q <= (owed_bytes <= regs_sel_config.lead);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  // A new pick waits for the previous request, its charge and the head reload
+  // of its queue, so every registered eligibility bit is current.
+  assign select_idle = !sch_qm_deq_valid && !charge_q && (settle_q == '0);
+
+  always_comb begin
+    sel_set[EXPRESS]    = ~class_pmac;
+    sel_set[PMAC]       = class_pmac;
+    for (int r = 0; r < 2; r++) begin
+      sel_strict[r] = strict_ready_q & sel_set[r];
+      sel_best[r]   = best_ready_q & sel_set[r];
+    end
+  end
+
+  // deficit round robin, one visit step a cycle per ring
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      ring_send[r]    = sel_best[r][ring_q[r]]
+                        && (deficit_q[ring_q[r]] >= DEFICIT_W'(qm_sch_head_len[ring_q[r]]));
+      ring_advance[r] = (sel_best[r] != '0) && !ring_send[r];
+      ring_next[r]    = next_after(sel_best[r], ring_q[r]);
+    end
+  end
+
+  always_comb begin
+    pick_valid    = 1'b0;
+    pick_class    = '0;
+    pick_discard  = 1'b0;
+    pick_charge   = 1'b0;
+    advance_valid = 1'b0;
+    advance_ring  = 1'b0;
+    if (select_idle) begin
+      if (discard_ready_q != '0) begin
+        pick_valid   = 1'b1;
+        pick_class   = highest(discard_ready_q);
+        pick_discard = 1'b1;
+      end else if (near_free_q) begin
+        if (sel_strict[EXPRESS] != '0) begin
+          pick_valid = 1'b1;
+          pick_class = highest(sel_strict[EXPRESS]);
+        end else if (sel_best[EXPRESS] != '0) begin
+          pick_valid    = ring_send[EXPRESS];
+          pick_class    = ring_q[EXPRESS];
+          advance_valid = ring_advance[EXPRESS];
+          advance_ring  = 1'(EXPRESS);
+        end else if (sel_strict[PMAC] != '0) begin
+          pick_valid = 1'b1;
+          pick_class = highest(sel_strict[PMAC]);
+        end else if (sel_best[PMAC] != '0) begin
+          pick_valid    = ring_send[PMAC];
+          pick_class    = ring_q[PMAC];
+          advance_valid = ring_advance[PMAC];
+          advance_ring  = 1'(PMAC);
+        end
+        pick_charge = pick_valid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficit counters and ring pointers
+  // ---------------------------------------------------------------------------
+  // On leaving a class whose queue is empty its deficit is cleared. A class
+  // whose gate is closed or whose frame does not fit keeps its deficit.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ring_q    <= '0;
+      deficit_q <= '0;
+    end else begin
+      if (advance_valid) begin
+        ring_q[advance_ring] <= ring_next[advance_ring];
+        if (!qm_sch_head_valid[ring_q[advance_ring]] && sel_set[advance_ring][ring_q[advance_ring]]) begin
+          deficit_q[ring_q[advance_ring]] <= '0;
+        end
+        deficit_q[ring_next[advance_ring]] <= deficit_q[ring_next[advance_ring]]
+          + DEFICIT_W'(regs_sel_config.quantum[ring_next[advance_ring]]);
+      end
+      if (charge_q && (regs_sel_config.mode[charge_class_q] == MODE_BEST)) begin
+        deficit_q[charge_class_q] <= deficit_q[charge_class_q] - DEFICIT_W'(charge_len_q);
+      end
+    end
+  end
+
+  assign sel_regs_deficit = deficit_q;
+
+  // ---------------------------------------------------------------------------
+  // Request and charge
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sch_qm_deq_valid   <= 1'b0;
+      sch_qm_deq_class   <= '0;
+      sch_qm_deq_pmac    <= 1'b0;
+      sch_qm_deq_discard <= 1'b0;
+      charge_q           <= 1'b0;
+      settle_q           <= '0;
+      sch_mgmt_sdu_drop  <= 1'b0;
+    end else begin
+      if (pick_valid || handshake) begin
+        sch_qm_deq_valid <= pick_valid;
+      end
+      if (pick_valid) begin
+        sch_qm_deq_class   <= pick_class;
+        sch_qm_deq_pmac    <= class_pmac[pick_class];
+        sch_qm_deq_discard <= pick_discard;
+      end
+      charge_q <= pick_charge;
+      if (handshake) begin
+        settle_q <= 2'(SETTLE);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      sch_mgmt_sdu_drop <= handshake && sch_qm_deq_discard;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (pick_charge) begin
+      charge_class_q <= pick_class;
+      charge_len_q   <= qm_sch_head_len[pick_class];
+      charge_wire_q  <= WIRE_W'(qm_sch_head_len[pick_class]) + WIRE_W'(regs_sel_config.overhead);
+    end
+  end
+
+endmodule

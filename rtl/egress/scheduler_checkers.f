@@ -1,0 +1,2 @@
+arn_sch_checker.sv
+arn_sch_bind.sv
