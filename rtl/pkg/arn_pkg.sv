@@ -14,6 +14,8 @@
 `define ARN_NUM_STREAMS 1024
 `endif
 
+// Every unit uses only part of the package.
+/* verilator lint_off UNUSEDPARAM */
 package arn_pkg;
 
   // ---------------------------------------------------------------------------
@@ -22,14 +24,10 @@ package arn_pkg;
   localparam int NUM_PORTS        = `ARN_NUM_PORTS;
   localparam int BUFFER_BYTES     = `ARN_BUFFER_BYTES;
   localparam int NUM_STREAMS      = `ARN_NUM_STREAMS;
-  // Table sizes of the policing and replication units, which are sized here
-  // but not yet instantiated.
-  /* verilator lint_off UNUSEDPARAM */
   localparam int NUM_STREAM_GATES = 256;
   localparam int NUM_METERS       = 512;
   localparam int NUM_RECOVERY     = 256;
   localparam int FDB_ENTRIES      = 16384;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int NUM_BANKS        = 4;
 
   // ---------------------------------------------------------------------------
@@ -351,3 +349,4 @@ package arn_pkg;
   } cpu_meta_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

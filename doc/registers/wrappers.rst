@@ -1,0 +1,214 @@
+=====================================
+Common Wrappers
+=====================================
+
+1 Use
+=====
+
+The design reaches RAMs, synchronizers, reset synchronizers and FIFOs only
+through the wrappers in ``rtl/common``. Each wrapper has a behavioural model
+that is used in simulation and a fixed behaviour at its ports that a macro or
+library cell must reproduce. None of them resets stored data. Control state
+is reset, and nothing relies on initial values.
+
+2 RAMs
+======
+
+2.1 arn_ram_1rw
+---------------
+
+``arn_ram_1rw`` is a one-port RAM with one access per cycle and no write
+mask, as the one-port RAM macros provide. A read with ``en`` high and ``we``
+low returns the word in ``rdata`` in the following cycle. ``rdata`` is
+undefined after a write and holds its value after a cycle with ``en`` low.
+
+In a build with ``ARN_ASAP7`` defined, an array of more than 4,096 bits is
+built from ASAP7 fakeram7 macros, because the layout flow refuses larger
+arrays in flops. The wrapper picks the macro that covers ``WIDTH`` by
+``DEPTH`` in the least area, places the macros in rows of the address range
+and columns of the word, and selects the read row with a register of the last
+access. The macros it can use are listed in the following table.
+
+===================== ======= ======= ===============
+Macro                 Words   Bits    Area (um2)
+===================== ======= ======= ===============
+``fakeram7_256x256``  256     256     2793.0
+``fakeram7_64x256``   64      256     1556.1
+``fakeram7_2048x39``  2048    39      3387.0
+``fakeram7_256x32``   256     32      351.1
+``fakeram7_128x64``   128     64      361.2
+===================== ======= ======= ===============
+
+A buffer bank of 8,192 words of 256 bits, for example, takes 32
+``fakeram7_256x256`` macros. The simulation models of the macros in
+``rtl/common/asap7`` hold their read data while ``ce_in`` is low, which is
+what the wrapper assumes of the macros. Without ``ARN_ASAP7`` the wrapper is
+the behavioural array.
+
+2.2 arn_ram_1r1w
+----------------
+
+``arn_ram_1r1w`` has one read port and one write port in the same clock. A
+read returns the word in ``rd_data`` in the following cycle. A read of the
+address written in the same cycle returns the old contents, so a caller that
+needs the new word forwards it itself.
+
+3 Synchronizers
+===============
+
+``arn_sync`` passes each bit through ``STAGES`` flops (default 2) in the
+receiving clock, and resets them to ``RESET_VALUE``. A change that meets the
+first stage appears at the output after ``STAGES`` edges, or one edge later
+when the first stage goes metastable. Each bit crosses on its own, so a bus
+may only cross if it is Gray coded or held stable while it crosses.
+
+``arn_reset_sync`` asserts its output asynchronously with its input and
+releases it on the ``STAGES``-th rising edge after the input is released.
+
+4 arn_fifo
+==========
+
+``arn_fifo`` is a synchronous show-ahead FIFO of ``DEPTH`` words in flops.
+``rd_data`` shows the oldest word while ``rd_valid`` is high. ``level`` is the
+number of words held. ``wr_ready`` is low exactly when ``level`` equals
+``DEPTH``, also in a cycle with a read, so a full FIFO takes no write until
+the cycle after a read. A written word can be read from the cycle after the
+write. Reset empties the FIFO.
+
+5 arn_async_fifo
+================
+
+5.1 Ports
+---------
+
+``arn_async_fifo`` carries words between two clock domains. Its ports are
+listed in the following table. ``CW`` is ``$clog2(DEPTH) + 1``.
+
+================ ====== ============ ==========================================================
+Port             Dir    Width        Description
+================ ====== ============ ==========================================================
+``wr_clk``       in     1            Write clock
+``wr_rst_n``     in     1            Write reset, asserted asynchronously, released on ``wr_clk``
+``wr_valid``     in     1            Write request
+``wr_ready``     out    1            Word taken when high with ``wr_valid``
+``wr_data``      in     ``WIDTH``    Word to write
+``wr_free``      out    ``CW``       Free entries as seen by the write side, 0 in reset
+``wr_in_reset``  out    1            Write side held in the joint reset
+``rd_clk``       in     1            Read clock
+``rd_rst_n``     in     1            Read reset, asserted asynchronously, released on ``rd_clk``
+``rd_valid``     out    1            A word is shown on ``rd_data``
+``rd_ready``     in     1            Word taken when high with ``rd_valid``
+``rd_data``      out    ``WIDTH``    Oldest word (show-ahead)
+``rd_level``     out    ``CW``       Words held as seen by the read side, 0 in reset
+``rd_in_reset``  out    1            Read side held in the joint reset
+================ ====== ============ ==========================================================
+
+``DEPTH`` is a power of two from 4 to 64, and the words are held in flops.
+
+5.2 Normal operation
+--------------------
+
+Each side keeps a binary pointer and a registered Gray copy, which crosses to
+the other side through a two-stage ``arn_sync``. A written word becomes
+visible to the read side after the synchronizer, 2 to 3 read edges after the
+write. Room freed by a read becomes visible to the write side 2 to 3 write
+edges after the read. ``wr_free`` and ``rd_level`` are therefore
+conservative. ``wr_free`` never exceeds the true room, and ``rd_level``
+never exceeds the words held. The clocks may have any ratio.
+
+5.3 Joint reset
+---------------
+
+A reset of either side resets both sides. The write side leads every joint
+reset in three steps, whichever side asked for it. In the hold step it raises
+its request and waits for the read acknowledge. In the clear step it clears
+its pointers for one cycle. In the release step it drops the request and
+waits for the acknowledge to drop. The read side mirrors the request into its
+acknowledge and clears its pointers while it sees the request. A read reset
+raises a read request, which starts a joint reset on the write side, and it
+is held until the read side has seen the write request.
+
+A side clears its crossing pointer only while the other side is held, or
+while the pointer is already zero, so a side that is running never samples a
+pointer that jumps by more than one step. Every decision rests on one
+crossing bit, because two bits that change together may be seen from
+different moments. A write reset never withdraws a request. It returns the
+write side to the hold step and raises the request at once. A read reset
+keeps the acknowledge high, so an acknowledge is never dropped and raised
+again for the same request. The read side follows the request again only two
+edges after its reset ends, once its synchronizer holds sampled values, and
+its own request is served, and its pointers cleared, only by a write request
+that rises after the read reset. Both clocks must run for the handshake to
+finish, and each reset must stay asserted for at least four edges of both
+clocks. A shorter reset can leave the two sides with pointers that disagree,
+because a request and its acknowledge may then both pass unseen through a
+synchronizer.
+
+While ``wr_in_reset`` is high, ``wr_ready`` is low and ``wr_free`` is 0.
+While ``rd_in_reset`` is high, ``rd_valid`` is low and ``rd_level`` is 0.
+The write side takes a write in the first cycle after ``wr_in_reset`` falls,
+and the FIFO is then empty.
+
+The latency of each step is given in the following table, in edges of the
+clock that receives it. ``c`` is the synchronizer delay, 2 edges in
+simulation and at most 3 in silicon.
+
+==== ============================================== ====== ==========================================
+Step Event                                          Clock  Edges
+==== ============================================== ====== ==========================================
+1    Write request rises                            write  At ``wr_rst_n`` falling, or ``c + 1``
+                                                           after ``rd_rst_n`` falls
+2    ``rd_in_reset`` rises, reads stop              read   ``c + 1`` after step 1, at once on
+                                                           ``rd_rst_n``
+3    Write pointers cleared                         write  ``c + 1`` after step 2, and ``c + 1``
+                                                           after ``wr_rst_n`` rises
+4    Write request falls                            write  1 after step 3
+5    ``rd_in_reset`` falls                          read   ``c + 1`` after step 4
+6    ``wr_in_reset`` falls                          write  ``c + 1`` after step 5
+==== ============================================== ====== ==========================================
+
+The read pointers are cleared at step 2. With equal clocks a reset of the
+write side therefore ends about 10 cycles after its release on the write side
+and 7 cycles on the read side. A read reset is often answered by two rounds,
+because a round that began before the read reset cannot serve it. A reset
+that lands during a handshake can also add a round, or hold the read side for
+a few extra cycles after the write side has left.
+
+5.4 Words around a reset
+------------------------
+
+Every word that was accepted before the write request rose, and that the
+read side had not taken before ``rd_in_reset`` rose, is discarded. No such
+word appears after the reset, and no word is delivered twice. Every word
+accepted after ``wr_in_reset`` falls is delivered in order once
+``rd_in_reset`` falls.
+
+Because each side learns of the other's reset through a synchronizer, a side
+keeps running for a few cycles after the other side's reset is asserted. The
+read side can take words for up to ``c + 1`` read edges after ``wr_rst_n``
+falls. These were written before the reset and are delivered in order. The
+write side can accept words for up to ``c + 1`` write edges after
+``rd_rst_n`` falls, and these words are discarded.
+
+5.5 Assertions and proof
+------------------------
+
+The checker ``arn_async_fifo_checker`` is bound into every instance. It
+checks, from the true pointers of both sides, that no write is accepted into
+a full FIFO, that no read is taken from an empty one, that the FIFO never
+holds more than ``DEPTH`` words, and that each Gray pointer changes by at most
+one bit per edge outside reset. It also checks that a side clears nonzero
+pointers only while the other side is held, that each side has seen the
+other held before it leaves, that the read side holds within three edges of
+the write request, and that a shown word stays stable until it is taken.
+``arn_fifo_checker`` checks the level, flag and stability rules of
+``arn_fifo``.
+
+The reset handshake is also checked by SymbiYosys at ``DEPTH`` 4 with free
+clocks, in which every synchronizer may take one edge longer at random. A
+shadow count of writes and reads per slot shows that a word is read at most
+once, only after it was written since the last joint reset, and never
+overwritten before it is read. It also shows that the room and level seen by
+each side never exceed the true room and level. The proof is unbounded and
+assumes that each reset lasts at least four edges of both clocks. With resets
+of one edge it finds counterexamples.

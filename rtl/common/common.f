@@ -1,0 +1,6 @@
+arn_sync.sv
+arn_reset_sync.sv
+arn_fifo.sv
+arn_async_fifo.sv
+arn_ram_1rw.sv
+arn_ram_1r1w.sv

@@ -1,0 +1,2 @@
+arn_time_clock.sv
+arn_time_base.sv
