@@ -1,0 +1,277 @@
+=====================================
+Buffer Manager
+=====================================
+
+1 Design
+========
+
+``arn_buffer_manager`` holds every frame in a shared buffer of ``NUM_CELLS``
+cells of 32 bytes. The cells are spread over ``NUM_BANKS`` (4) one-port data
+banks, and a cell address keeps its bank in the low bits. Each cell entry holds
+the frame data and the address of the next cell of the frame, written in the
+same access. In each cycle the unit performs at most one data write (ingress)
+and one data read (egress), always on different banks.
+
+The unit is built from the following blocks.
+
+======================= ====================================================
+Module                  Function
+======================= ====================================================
+``arn_bm_write``        Pre-allocated cells, allocation bank, write stage, init sequence
+``arn_bm_free_stack``   Free cells of one bank, a register cache over a stack RAM
+``arn_bm_admission``    Completion records, queue and pool counters, drop statistics
+``arn_bm_refcount``     Copies admitted and copies departed per multicast frame
+``arn_bm_release``      Link RAM and the chain-walking release engine
+``arn_bm_reader``       Job FIFOs, channel choice, data reads towards the editor
+``arn_bm_regs``         Register block on the register bus
+======================= ====================================================
+
+2 Writes and Allocation
+=======================
+
+Every ingress channel holds one pre-allocated cell. A write on
+``fwd_bm_wr_valid`` is never refused. It goes to the channel's pre-allocated
+cell, the cell taken from a free stack in the same cycle is stored as the next
+pointer, and the channel keeps that new cell as its pre-allocated cell. The data
+bank and the link RAM are written one cycle after the request, and
+``bm_fwd_wr_cell`` holds the used cell address in that cycle.
+
+2.1 Allocation bank
+-------------------
+
+The allocation bank is the bank with the most free cells, among the banks whose
+stack cache holds at least two cells. Ties go to the first bank at or after a
+rotation pointer, which moves past the bank used by each allocation. The choice
+is registered, so it is made on the free counts of the previous cycle. In that
+cycle the chosen bank can lose one cell and any other bank can gain two, so the
+following bound holds.
+
+At every allocation, the chosen bank has at most three cells more in use than
+any other bank whose cache held two or more cells in the previous cycle.
+
+A bank's use grows only by allocation, so cells that wait in the buffer for a
+long time are spread evenly over the banks whatever the mix of waiting and
+departing frames. Plain rotation over the banks does not have this property.
+When one frame size waits and another leaves at once, the waiting cells can
+gather in some banks until every write falls on the remaining bank, whose one
+port cannot then carry both the writes and the reads.
+
+2.2 Free stacks
+---------------
+
+The free cells of each bank form a stack in a one-port RAM of ``BANK_CELLS / 2``
+words, each word holding two cell indices, below a register cache of 16
+entries. A stack can take one pop and two pushes in every cycle. The cache spills
+two entries to the RAM when it holds 12 or more and fills two entries from the
+RAM when it holds 4 or fewer. One RAM access moves two entries, which covers
+the worst net change of two cells a cycle.
+
+2.3 Link RAM
+------------
+
+The link RAM holds a second copy of every next pointer, written with the data,
+and is read only by the release engine. It is banked like the data, as four
+one-port RAMs, because the RAM macros of the ASAP7 flow are one-port and the
+link RAM has ``NUM_CELLS`` entries. The write always takes its bank, and the
+release engine reads a bank that is not written in that cycle. Allocation
+spreads the writes over all banks, so a chain outside the written bank is
+normally ready.
+
+3 Admission
+===========
+
+3.1 In-flight allowance
+-----------------------
+
+While a frame arrives, each written cell is counted against its channel
+(``CHANNEL_INFLIGHT``). The channel's allowance (``CHANNEL_ALLOWANCE``, 288
+cells by default) is set aside from the shared pool, so an arriving frame and a
+frame that policing later drops never touch a queue's reservation. At
+completion the frame's cells leave the in-flight count.
+
+3.2 Copy admission
+------------------
+
+A completion record on ``fwd_bm_rec_valid`` is decided in the following cycle
+and appears on ``bm_qm_frame_valid`` two cycles after the record. A frame with
+``drop`` set admits no copy. Otherwise each destination ``d`` of
+``lookup.dest_mask`` is a copy for queue ``q = 8 d + tclass``, and ``N`` is the
+cell count of the record. The copy is refused when ``qm_bm_class_room[tclass]``
+is low. Otherwise it is admitted when both of the following tests pass.
+
+The cell test charges the reservation first. With ``room = max(0, R(q) -
+RU(q))``, the copy charges ``min(N, room)`` to the reservation and the rest,
+``X``, to the shared pool. The test passes when ``X`` is zero, or when ``SU(q)
+< T`` and ``N x C <= F``, where ``C`` is the number of destinations in the
+mask.
+
+The descriptor test passes when ``DRU(q) < DR(q)``, or when ``DSU(q) < TD`` and
+``C <= FD``.
+
+The quantities are defined in the following table.
+
+=========== ================================================================
+Symbol      Meaning
+=========== ================================================================
+``R``       cell reservation of the queue (``QUEUE_CELL_RESERVE``)
+``RU, SU``  cells of the queue charged to its reservation and to the shared pool
+``DR``      descriptor reservation of the queue (``QUEUE_DESC_RESERVE``)
+``DRU, DSU`` descriptors of the queue charged to its reservation and to the shared pool
+``P``       ``NUM_CELLS - NUM_CHANNELS - sum(CHANNEL_ALLOWANCE) - sum(R)`` (``SHARED_POOL``)
+``S``       sum of ``SU`` over all queues (``SHARED_USED``)
+``L``       cells handed to the release engine and not yet freed (``RELEASE_PENDING``)
+``F``       ``P - S - L``, less ``N x C`` of the frame decided in the previous cycle if it charged the pool
+``T``       ``F`` shifted left by ``THRESHOLD_SHIFT``, or right when it is negative, zero when ``F <= 0``
+``DP``      ``NUM_DESC - sum(DR)`` (``DESC_POOL``)
+``FD``      ``DP`` less the descriptors charged to the shared pool, less ``C`` of the previous frame if it charged the pool
+``TD``      ``FD`` shifted as ``T``
+=========== ================================================================
+
+A copy whose queue has room for all ``N`` cells and a descriptor in its
+reservations is therefore admitted whatever the other traffic does.
+
+3.3 Multicast accounting
+------------------------
+
+Every admitted copy charges the frame's full cell count to its own queue, and
+the part of it above the queue's reservation to the shared pool, so a frame with
+``k`` copies is charged ``k`` times. The shared pool is thus never charged less
+than the cells that the frame occupies. Every copy takes one descriptor. When a
+copy leaves, its cells are taken from the queue's shared charge first and then
+from its reservation, and its descriptor likewise. While a reservation is not
+changed, a queue therefore holds ``RU = min(total, R)`` and ``SU = max(0, total
+- R)`` of the total cells of its present copies.
+
+The counts satisfy the following identity in every cycle after
+initialisation, where ``held`` counts the cells of each admitted frame once,
+until the reader frees them or the frame goes to the release engine.
+
+``sum(BANK_FREE) + NUM_CHANNELS + sum(CHANNEL_INFLIGHT) + held + L = NUM_CELLS``
+
+3.4 Results
+-----------
+
+A frame with at least one admitted copy is passed on ``bm_qm_frame_valid`` with
+``admit_mask`` filled in. A frame with no admitted copy, including every
+dropped frame, goes to the release engine. Copies refused at admission are
+reported on ``bm_mgmt_drop_stat`` in the same cycle as the frame, with the
+refused destinations in ``drop_mask``. A frame with two or more admitted copies
+has its copy count written to the reference count RAM at its head cell. The
+queue manager must set ``desc.multicast`` exactly when ``admit_mask`` has more
+than one bit set.
+
+4 Release
+=========
+
+A sole copy frees each cell as the reader passes it. A multicast copy is
+counted as departed after its last cell has been read, and the copy that makes
+the departed count equal the admitted count hands the frame (head, cells) to the
+release engine. A discard job counts as a copy that was read. A sole copy that
+is discarded goes to the release engine directly.
+
+The release engine loads chains from two FIFOs, one of 32 entries for frames
+from admission and one of 8 entries for frames from the reader, taking them in
+turn while both wait. It keeps eight chains in flight. In each cycle it frees
+the current cell of one ready chain, and of a second chain when the reader frees
+nothing in that cycle, and reads the link RAM for the chain's next cell. A chain
+is ready again two cycles after its link read. Admission cannot be held back,
+so its FIFO relies on the engine keeping up with the write rate. The reader
+starts a multicast last cell or a discard only while it holds a credit for the
+reader FIFO.
+
+5 Reader
+========
+
+Jobs on ``qm_bm_job_valid`` enter a two-entry FIFO per channel. A channel is
+eligible in a cycle when all of the following hold:
+
+* its FIFO holds a job and it has no read outstanding,
+* its next cell is not in the bank written in that cycle,
+* ``pending + e < tx_free`` for the channel,
+* the cycle is not the idle cycle described below,
+* for the last cell of a multicast copy, or for a discard, a release credit is free.
+
+``pending`` counts the words read for the channel and not yet reported on
+``edit_bm_tx_write``. The increment ``e`` is 1, or 2 for the last cell of a frame
+whose edit adds a word, or 0 for the last cell of a frame whose edit removes a
+word. The editor must write exactly ``ceil((length + delta) / 32)`` words per
+frame, with ``delta`` of +4 for ``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for
+``RTAG_INSERT`` and -6 for ``RTAG_STRIP``.
+
+Among the eligible port channels the one with the largest ``tx_free - pending``
+is served, the lower channel number on a tie. The CPU channel is served only
+when no port channel is eligible. A discard job takes the read slot without a
+read. A read issued in cycle ``t`` returns its next pointer in cycle ``t+1``,
+so the channel is eligible again in cycle ``t+2``, when the word appears on
+``bm_edit_valid``. After the last cell of a frame whose edit adds a word, or
+whose edit removes bytes without changing its word count, no read is issued in
+the next cycle, because the editor writes a tail word then.
+``bm_sch_job_done`` is pulsed with the last word of a job, or two cycles after
+a discard is taken. The job's cell and pool charges are returned at the end of
+the cycle after the pulse, and its descriptor at the end of the cycle in which
+the job arrives.
+
+6 Initialisation
+================
+
+After reset the unit clears the departed-copy RAM, one entry a cycle, and fills
+the four free stacks in parallel, two cells a cycle. Then every channel takes
+its first cell, one channel a cycle. ``bm_init_done`` is high after exactly
+``NUM_CELLS + NUM_CHANNELS`` rising clock edges after the reset is released.
+No write may arrive before.
+
+7 Conflicts
+===========
+
+The outcome wherever two requests meet on one resource is given in the
+following table.
+
+=============================================== ===================================================
+Requests                                        Outcome
+=============================================== ===================================================
+Write and read on one data bank                 Never issued together. The reader skips a channel whose next cell is in the written bank, and the write proceeds.
+Write and release read on one link RAM bank     The write proceeds, and the engine frees a chain in another bank or a last cell, which needs no read.
+Pop and pushes on one free stack                All take effect in the same cycle.
+Reader free and release frees                   The reader's free takes stack port 0, and a second release free uses it only when the reader has none.
+Two frames to one queue in consecutive cycles   The second decision sees the queue charges of the first. The first frame's shared bound is held back from ``F`` and ``FD`` until the pool sums include it.
+Admission and a copy leaving one queue          The decision uses the counts before the leave, and both apply in the same cycle.
+Two copies of a frame leaving in consecutive cycles  The departed count of the first is forwarded to the second.
+Admission drop and reader release               Separate FIFOs, loaded in turn while both wait.
+Reservation or allowance written under traffic  Applies to the next decision. ``SHARED_POOL`` moves by the difference, and charges already made stay where they are.
+=============================================== ===================================================
+
+8 Registers
+===========
+
+The register block answers every access with ``ready`` in the cycle after the
+request. An unknown offset, a write to a read-only register or a window index
+out of range answers ``error`` = 1. The registers are listed in the following
+table, with byte offsets inside the unit block.
+
+======= ================================ ====== =========== ================================================
+Offset  Name                             Access Reset       Description
+======= ================================ ====== =========== ================================================
+0x000   ``STATUS``                       RO     0           Bit 0 init done, bit 1 release engine busy
+0x004   ``THRESHOLD_SHIFT``              RW     0           Bits 3:0, signed shift of the dynamic threshold, -8 to +7
+0x008   ``SHARED_POOL``                  RO     see note    Shared pool size ``P`` in cells, signed
+0x00C   ``SHARED_USED``                  RO     0           Cells charged to the shared pool ``S``
+0x010   ``RELEASE_PENDING``              RO     0           Cells waiting for the release engine ``L``
+0x014   ``DESC_POOL``                    RO     see note    Shared descriptor pool ``DP``, signed
+0x018   ``DESC_SHARED_USED``             RO     0           Descriptors charged to the shared pool
+0x020   ``BANK_FREE[b]``                 RO     see note    Free cells of bank ``b``, at 0x020 + 4b
+0x040   ``QUEUE_INDEX``                  RW     0           Queue ``8 d + class`` selected by the window below
+0x044   ``QUEUE_CELL_RESERVE``           RW     16          Cell reservation of the selected queue
+0x048   ``QUEUE_DESC_RESERVE``           RW     4           Descriptor reservation of the selected queue
+0x04C   ``QUEUE_CELL_RESERVED_USED``     RO     0           ``RU`` of the selected queue
+0x050   ``QUEUE_CELL_SHARED_USED``       RO     0           ``SU`` of the selected queue
+0x054   ``QUEUE_DESC_RESERVED_USED``     RO     0           ``DRU`` of the selected queue
+0x058   ``QUEUE_DESC_SHARED_USED``       RO     0           ``DSU`` of the selected queue
+0x100   ``CHANNEL_ALLOWANCE[c]``         RW     288         In-flight allowance of channel ``c`` in cells, at 0x100 + 4c
+0x200   ``CHANNEL_INFLIGHT[c]``          RO     0           Cells of channel ``c`` written and not yet completed, at 0x200 + 4c
+======= ================================ ====== =========== ================================================
+
+Note that ``SHARED_POOL`` resets to ``NUM_CELLS - NUM_CHANNELS - 288
+NUM_CHANNELS - 16 NUM_QUEUES`` (26,703 in the default build) and ``DESC_POOL``
+to ``NUM_DESC - 4 NUM_QUEUES`` (16,096). After initialisation the bank free
+counts add up to ``NUM_CELLS - NUM_CHANNELS``, and they return to that sum when
+traffic stops, as do all the use counters to zero.

@@ -1,0 +1,1270 @@
+// =============================================================================
+// tb_bm.sv : buffer manager unit testbench
+// =============================================================================
+
+// Indices are passed as full integers and records are checked field by
+// field, so unused upper bits are expected throughout the testbench.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_bm;
+
+  import arn_pkg::*;
+  import tb_bm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Figures from the register specification
+  // ---------------------------------------------------------------------------
+  localparam int CELL_RESERVE   = 16;
+  localparam int DESC_RESERVE   = 4;
+  localparam int ALLOWANCE      = 288;
+  localparam int POOL_RESET     = NUM_CELLS - NUM_CHANNELS - NUM_CHANNELS * ALLOWANCE
+                                  - NUM_QUEUES * CELL_RESERVE;
+  localparam int DPOOL_RESET    = NUM_DESC - NUM_QUEUES * DESC_RESERVE;
+  localparam int INIT_CYCLES    = NUM_CELLS + NUM_CHANNELS;
+  localparam int TX_DEPTH       = 32;
+  localparam int EDIT_LATENCY   = 3;
+  localparam int LATE_STEPS     = 4;
+  localparam int WATCHDOG       = 2_000_000;
+
+  localparam int ADDR_STATUS           = 'h000;
+  localparam int ADDR_THRESHOLD_SHIFT  = 'h004;
+  localparam int ADDR_SHARED_POOL      = 'h008;
+  localparam int ADDR_SHARED_USED      = 'h00C;
+  localparam int ADDR_RELEASE_PENDING  = 'h010;
+  localparam int ADDR_DESC_POOL        = 'h014;
+  localparam int ADDR_DESC_SHARED_USED = 'h018;
+  localparam int ADDR_BANK_FREE        = 'h020;
+  localparam int ADDR_QUEUE_INDEX      = 'h040;
+  localparam int ADDR_QUEUE_CELL_RES   = 'h044;
+  localparam int ADDR_QUEUE_DESC_RES   = 'h048;
+  localparam int ADDR_QUEUE_CELL_RUSED = 'h04C;
+  localparam int ADDR_QUEUE_CELL_SUSED = 'h050;
+  localparam int ADDR_QUEUE_DESC_RUSED = 'h054;
+  localparam int ADDR_QUEUE_DESC_SUSED = 'h058;
+  localparam int ADDR_ALLOWANCE        = 'h100;
+  localparam int ADDR_INFLIGHT         = 'h200;
+
+  typedef enum int {
+    MODE_RANDOM,
+    MODE_DROP_MIN,
+    MODE_DR2,
+    MODE_BALANCE,
+    MODE_LONG,
+    MODE_DR9
+  } mode_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                               clk;
+  logic                               rst_n;
+  logic                               bm_init_done;
+  logic                               fwd_bm_wr_valid;
+  chan_t                              fwd_bm_wr_chan;
+  chan_word_t                         fwd_bm_wr_word;
+  cell_addr_t                         bm_fwd_wr_cell;
+  logic                               fwd_bm_rec_valid;
+  frame_record_t                      fwd_bm_rec;
+  logic                               bm_qm_frame_valid;
+  frame_record_t                      bm_qm_frame;
+  class_mask_t                        qm_bm_class_room;
+  queue_drop_stat_t                   bm_mgmt_drop_stat;
+  logic                               qm_bm_job_valid;
+  egress_job_t                        qm_bm_job;
+  logic        [NUM_CHANNELS-1:0]     bm_sch_job_done;
+  logic        [NUM_CHANNELS-1:0][5:0] tx_free;
+  logic        [NUM_CHANNELS-1:0]     edit_bm_tx_write;
+  logic                               bm_edit_valid;
+  egress_word_t                       bm_edit_word;
+  reg_req_t                           mgmt_bm_req;
+  reg_rsp_t                           bm_mgmt_rsp;
+
+  arn_buffer_manager u_dut (
+    .core_clk          (clk),
+    .core_rst_n        (rst_n),
+    .bm_init_done      (bm_init_done),
+    .fwd_bm_wr_valid   (fwd_bm_wr_valid),
+    .fwd_bm_wr_chan    (fwd_bm_wr_chan),
+    .fwd_bm_wr_word    (fwd_bm_wr_word),
+    .bm_fwd_wr_cell    (bm_fwd_wr_cell),
+    .fwd_bm_rec_valid  (fwd_bm_rec_valid),
+    .fwd_bm_rec        (fwd_bm_rec),
+    .bm_qm_frame_valid (bm_qm_frame_valid),
+    .bm_qm_frame       (bm_qm_frame),
+    .qm_bm_class_room  (qm_bm_class_room),
+    .bm_mgmt_drop_stat (bm_mgmt_drop_stat),
+    .qm_bm_job_valid   (qm_bm_job_valid),
+    .qm_bm_job         (qm_bm_job),
+    .bm_sch_job_done   (bm_sch_job_done),
+    .tx_free           (tx_free),
+    .edit_bm_tx_write  (edit_bm_tx_write),
+    .bm_edit_valid     (bm_edit_valid),
+    .bm_edit_word      (bm_edit_word),
+    .mgmt_bm_req       (mgmt_bm_req),
+    .bm_mgmt_rsp       (bm_mgmt_rsp)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  int          step;
+  int          next_frame_id;
+  int          checks;
+
+  // phase controls
+  mode_t       mode;
+  bit          writes_on;
+  int          write_percent;
+  bit          sched_on;
+  int          job_percent;
+  int          discard_percent;
+  int          drain_percent [NUM_CHANNELS];
+  bit          closed [NUM_QUEUES];
+  class_mask_t class_room;
+  int          record_burst;
+  int          shift_model;
+  int          cell_reserve_model [NUM_QUEUES];
+  int          desc_reserve_model [NUM_QUEUES];
+  int          pool_model;
+  int          dpool_model;
+  bit          balance_toggle;
+  int          dr2_reserved_queue;
+  int          dr2_flood_queue;
+  int          dr2_reserved_sent;
+  int          dr2_reserved_admitted;
+  int          dr2_last_reserved_step;
+
+  // ingress
+  frame_c      active [NUM_CHANNELS];
+  frame_c      last_write_frame;
+  bit          last_write_start;
+  frame_c      ready_records[$];
+  frame_c      record_pipe[$];
+  int          record_pipe_step[$];
+  frame_c      owner [int];
+
+  // queues and jobs
+  copy_c       queue_copies [NUM_QUEUES][$];
+  copy_c       channel_jobs [NUM_CHANNELS][$];
+  int          outstanding [NUM_CHANNELS];
+
+  // accounting models, departures seen early and late
+  int          early_total [NUM_QUEUES];
+  int          late_total  [NUM_QUEUES];
+  int          early_desc  [NUM_QUEUES];
+  int          late_desc   [NUM_QUEUES];
+  int          late_step[$];
+  int          late_queue[$];
+  int          late_cells[$];
+  int          late_descs[$];
+  class_mask_t room_history [8];
+
+  // transmit FIFOs and editor
+  int          occupancy [NUM_CHANNELS];
+  int          drained_recent [NUM_CHANNELS][2];
+  int          tx_write_before [NUM_CHANNELS];
+  int          tx_schedule [int];
+
+  // statistics
+  int          words_written;
+  int          words_read;
+  int          release_pushes;
+  int          max_release_pending;
+  int          frames_refused;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic word_data_t random_word();
+    word_data_t word;
+    for (int i = 0; i < WORD_W / 32; i++) begin
+      word[32*i +: 32] = $urandom;
+    end
+    return word;
+  endfunction
+
+  function automatic int queue_of(int port, int tclass);
+    return port * NUM_CLASSES + tclass;
+  endfunction
+
+  function automatic int port_of_channel(int channel);
+    return (channel == CPU_CHANNEL) ? CPU_PORT : channel / 2;
+  endfunction
+
+  function automatic longint threshold(longint free_space);
+    if (free_space <= 0) return 0;
+    if (shift_model >= 0) return free_space << shift_model;
+    return free_space >> (-shift_model);
+  endfunction
+
+  function automatic longint shared_of(int total, int reserve);
+    return (total > reserve) ? longint'(total) - longint'(reserve) : 64'sd0;
+  endfunction
+
+  function automatic void fail(string message);
+    $display("FAIL step %0d: %s", step, message);
+    $fatal(1, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame generation
+  // ---------------------------------------------------------------------------
+  function automatic int random_length();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 65) return $urandom_range(256, 60);
+    if (pick < 92) return $urandom_range(1518, 257);
+    return $urandom_range(9000, 1519);
+  endfunction
+
+  function automatic frame_c new_frame(int channel);
+    frame_c frame;
+    int     pick;
+    frame             = new();
+    frame.id          = next_frame_id++;
+    frame.channel     = channel;
+    frame.drop        = 1'b0;
+    frame.tclass      = $urandom_range(NUM_CLASSES - 1);
+    case (mode)
+      MODE_DROP_MIN: begin
+        frame.length    = 60;
+        frame.drop      = 1'b1;
+        frame.dest_mask = 1 << $urandom_range(NUM_DEST - 1);
+      end
+      MODE_DR2: begin
+        if (channel == 0) begin
+          frame.length    = 60;
+          frame.dest_mask = 1 << (dr2_reserved_queue / NUM_CLASSES);
+          frame.tclass    = dr2_reserved_queue % NUM_CLASSES;
+        end else if (channel == 2) begin
+          // metered stream, red at ten times its rate, same queue
+          frame.length    = 9000;
+          frame.drop      = 1'b1;
+          frame.dest_mask = 1 << (dr2_reserved_queue / NUM_CLASSES);
+          frame.tclass    = dr2_reserved_queue % NUM_CLASSES;
+        end else begin
+          frame.length    = $urandom_range(1518, 60);
+          frame.dest_mask = 1 << (dr2_flood_queue / NUM_CLASSES);
+          frame.tclass    = dr2_flood_queue % NUM_CLASSES;
+        end
+      end
+      MODE_BALANCE: begin
+        balance_toggle  = !balance_toggle;
+        frame.length    = balance_toggle ? 96 : 160;
+        frame.dest_mask = balance_toggle ? (1 << 1) : (1 << 2);
+        frame.tclass    = balance_toggle ? 1 : 2;
+      end
+      MODE_LONG: begin
+        frame.length    = 4000;
+        frame.dest_mask = 1 << ((channel / 2 + 1) % NUM_PORTS);
+        frame.tclass    = 3;
+      end
+      MODE_DR9: begin
+        frame.length    = 60;
+        frame.dest_mask = ($urandom_range(1) == 0) ? ((1 << NUM_PORTS) - 1)
+                                                   : (1 << $urandom_range(NUM_PORTS - 1));
+      end
+      default: begin
+        frame.length = random_length();
+        pick = $urandom_range(99);
+        if (pick < 60) begin
+          frame.dest_mask = 1 << $urandom_range(NUM_DEST - 1);
+        end else if (pick < 90) begin
+          frame.dest_mask = $urandom_range((1 << NUM_DEST) - 1);
+        end else begin
+          frame.dest_mask = (1 << NUM_DEST) - 1;
+        end
+        if (frame.dest_mask == 0) begin
+          frame.drop = 1'b1;
+        end
+        if ($urandom_range(99) < 10) begin
+          frame.drop = 1'b1;
+        end
+      end
+    endcase
+    frame.ncells = cells_for(frame.length);
+    for (int i = 0; i < frame.ncells; i++) begin
+      frame.data.push_back(random_word());
+    end
+    return frame;
+  endfunction
+
+  function automatic bit channel_writes(int channel);
+    case (mode)
+      MODE_BALANCE: return channel == 0;
+      MODE_LONG:    return (channel % 2 == 0) && (channel / 2 < 4) && (channel < CPU_CHANNEL);
+      MODE_DR2: begin
+        if (channel == 0) return (step - dr2_last_reserved_step) > 60;
+        return 1'b1;
+      end
+      default:      return 1'b1;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ingress writes
+  // ---------------------------------------------------------------------------
+  task automatic drive_write();
+    int     candidates[$];
+    int     channel;
+    frame_c frame;
+    fwd_bm_wr_valid = 1'b0;
+    fwd_bm_wr_chan  = '0;
+    fwd_bm_wr_word  = '0;
+    last_write_frame = null;
+    // frames already started always finish, new ones only while writes_on
+    if ($urandom_range(99) >= write_percent) begin
+      last_write_start = 1'b0;
+      return;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (active[c] != null) begin
+        candidates.push_back(c);
+      end else if (writes_on && !last_write_start && channel_writes(c)) begin
+        candidates.push_back(c);
+      end
+    end
+    if (candidates.size() == 0) begin
+      last_write_start = 1'b0;
+      return;
+    end
+    channel = candidates[$urandom_range(candidates.size() - 1)];
+    if (active[channel] == null) begin
+      active[channel] = new_frame(channel);
+      if (mode == MODE_DR2 && channel == 0) begin
+        dr2_last_reserved_step = step;
+        dr2_reserved_sent++;
+      end
+    end
+    frame = active[channel];
+    fwd_bm_wr_valid      = 1'b1;
+    fwd_bm_wr_chan       = chan_t'(channel);
+    fwd_bm_wr_word.start = (frame.written == 0);
+    fwd_bm_wr_word.last  = (frame.written == frame.ncells - 1);
+    fwd_bm_wr_word.bytes = word_bytes_t'((frame.written == frame.ncells - 1)
+                           ? frame.length - WORD_BYTES * (frame.ncells - 1) : WORD_BYTES);
+    fwd_bm_wr_word.error = RX_OK;
+    fwd_bm_wr_word.data  = frame.data[frame.written];
+    last_write_start     = (frame.written == 0);
+    last_write_frame     = frame;
+    frame.written++;
+    words_written++;
+    if (frame.written == frame.ncells) begin
+      active[channel] = null;
+    end
+  endtask
+
+  // The cell of the previous write, one cycle after it
+  task automatic capture_cell(frame_c frame);
+    int cell_index;
+    cell_index = int'(bm_fwd_wr_cell);
+    if (owner.exists(cell_index)) begin
+      fail($sformatf("cell %0h written while it belongs to frame %0d", cell_index, owner[cell_index].id));
+    end
+    owner[cell_index] = frame;
+    frame.cells.push_back(cell_index);
+    if (frame.cells.size() == frame.ncells) begin
+      ready_records.push_back(frame);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Completion records
+  // ---------------------------------------------------------------------------
+  task automatic drive_record();
+    frame_c frame;
+    fwd_bm_rec_valid = 1'b0;
+    fwd_bm_rec       = '0;
+    if (ready_records.size() == 0) return;
+    if ((record_burst > 0) && (ready_records.size() < record_burst) && writes_on) return;
+    if ((record_burst == 0) && ($urandom_range(99) < 30)) return;
+    frame = ready_records.pop_front();
+    frame.recorded = 1'b1;
+    fwd_bm_rec_valid                = 1'b1;
+    fwd_bm_rec.channel              = chan_t'(frame.channel);
+    fwd_bm_rec.ingress_port         = port_t'(port_of_channel(frame.channel));
+    fwd_bm_rec.head                 = cell_addr_t'(frame.cells[0]);
+    fwd_bm_rec.length               = frame_len_t'(frame.length);
+    fwd_bm_rec.cells                = cell_count_t'(frame.ncells);
+    fwd_bm_rec.timestamp            = timestamp_t'({$urandom, $urandom, $urandom});
+    fwd_bm_rec.drop                 = frame.drop;
+    fwd_bm_rec.lookup.dest_mask     = port_mask_t'(frame.dest_mask);
+    fwd_bm_rec.lookup.tclass        = tclass_t'(frame.tclass);
+    fwd_bm_rec.lookup.vid           = 12'($urandom);
+    fwd_bm_rec.lookup.drop_reason   = frame.drop ? DROP_FILTER : DROP_NONE;
+    fwd_bm_rec.ts_tag               = 8'($urandom);
+    record_pipe.push_back(frame);
+    record_pipe_step.push_back(step + 2);
+  endtask
+
+  // Admission outcome of the record issued two cycles earlier
+  task automatic check_admission();
+    frame_c frame;
+    int     admit;
+    int     refused;
+    longint shared_sum;
+    longint desc_shared_sum;
+    longint free_up;
+    longint desc_free_up;
+    class_mask_t room;
+    if (record_pipe.size() == 0 || record_pipe_step[0] != step) begin
+      if (bm_qm_frame_valid || bm_mgmt_drop_stat.valid) begin
+        fail("admission output with no record");
+      end
+      return;
+    end
+    frame = record_pipe.pop_front();
+    void'(record_pipe_step.pop_front());
+    room  = room_history[(step - 1) % 8];
+    admit = bm_qm_frame_valid ? int'(bm_qm_frame.admit_mask) : 0;
+    if (bm_qm_frame_valid) begin
+      if (bm_qm_frame.head != cell_addr_t'(frame.cells[0])
+          || bm_qm_frame.length != frame_len_t'(frame.length)
+          || bm_qm_frame.channel != chan_t'(frame.channel)
+          || bm_qm_frame.cells != cell_count_t'(frame.ncells)
+          || bm_qm_frame.lookup.dest_mask != port_mask_t'(frame.dest_mask)) begin
+        fail($sformatf("frame %0d record changed through admission", frame.id));
+      end
+      if (admit == 0) fail("frame passed with an empty admit mask");
+    end
+    if ((admit & ~frame.dest_mask) != 0) fail("copy admitted outside the destination mask");
+    if (frame.drop && admit != 0) fail("dropped frame admitted");
+    refused = frame.drop ? 0 : (frame.dest_mask & ~admit);
+    if (bm_mgmt_drop_stat.valid != (refused != 0)
+        || (refused != 0 && (int'(bm_mgmt_drop_stat.drop_mask) != refused
+                             || bm_mgmt_drop_stat.bytes != frame_len_t'(frame.length)
+                             || bm_mgmt_drop_stat.tclass != tclass_t'(frame.tclass)))) begin
+      fail($sformatf("frame %0d drop statistic wrong", frame.id));
+    end
+
+    // pool use seen early, so every bound below is an upper bound
+    shared_sum      = 0;
+    desc_shared_sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      shared_sum      += shared_of(early_total[q], cell_reserve_model[q]);
+      desc_shared_sum += shared_of(early_desc[q], desc_reserve_model[q]);
+    end
+    free_up      = longint'(pool_model) - shared_sum;
+    desc_free_up = longint'(dpool_model) - desc_shared_sum;
+
+    for (int d = 0; d < NUM_DEST; d++) begin
+      int  q;
+      bit  admitted;
+      bit  fits;
+      if (((frame.dest_mask >> d) & 1) == 0 || frame.drop) continue;
+      q        = queue_of(d, frame.tclass);
+      admitted = ((admit >> d) & 1) != 0;
+      fits     = (late_total[q] + frame.ncells <= cell_reserve_model[q])
+              && (late_desc[q] + 1 <= desc_reserve_model[q]);
+      checks++;
+      if (!room[frame.tclass]) begin
+        if (admitted) fail("copy admitted while its class had no room");
+        continue;
+      end
+      if (fits && !admitted) begin
+        fail($sformatf("frame %0d copy to queue %0d refused within its reservation", frame.id, q));
+      end
+      if (admitted && (early_total[q] + frame.ncells > cell_reserve_model[q])) begin
+        if (!(shared_of(early_total[q], cell_reserve_model[q]) < threshold(free_up))
+            || (longint'(frame.ncells) * longint'(popcount(frame.dest_mask)) > free_up)) begin
+          fail($sformatf("frame %0d copy to queue %0d admitted over the threshold", frame.id, q));
+        end
+      end
+      if (admitted && (early_desc[q] + 1 > desc_reserve_model[q])) begin
+        if (!(shared_of(early_desc[q], desc_reserve_model[q]) < threshold(desc_free_up))
+            || (longint'(popcount(frame.dest_mask)) > desc_free_up)) begin
+          fail($sformatf("frame %0d copy to queue %0d admitted over the descriptor threshold",
+                         frame.id, q));
+        end
+      end
+      if (admitted) begin
+        copy_c copy;
+        early_total[q] += frame.ncells;
+        late_total[q]  += frame.ncells;
+        early_desc[q]  += 1;
+        late_desc[q]   += 1;
+        copy           = new();
+        copy.frame     = frame;
+        copy.port      = d;
+        copy.queue     = q;
+        copy.multicast = popcount(admit) > 1;
+        queue_copies[q].push_back(copy);
+      end
+    end
+    if (mode == MODE_DR2 && frame.channel == 0) begin
+      dr2_reserved_admitted += (admit != 0);
+      if (admit == 0) begin
+        $display("reserved frame %0d refused: drop %0d dest %0h room %b late %0d desc %0d",
+                 frame.id, frame.drop, frame.dest_mask, room,
+                 late_total[dr2_reserved_queue], late_desc[dr2_reserved_queue]);
+      end
+    end
+    if (!frame.drop && admit != frame.dest_mask) frames_refused++;
+    frame.admit_mask  = admit;
+    frame.copies_left = popcount(admit);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scheduler model
+  // ---------------------------------------------------------------------------
+  task automatic drive_job();
+    int    start;
+    qm_bm_job_valid = 1'b0;
+    qm_bm_job       = '0;
+    if (!sched_on || ($urandom_range(99) >= job_percent)) return;
+    start = $urandom_range(NUM_CHANNELS - 1);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      int channel;
+      int port;
+      int class_start;
+      channel = (start + k) % NUM_CHANNELS;
+      if (outstanding[channel] >= 2) continue;
+      if (mode == MODE_LONG && (channel % 2 == 1)) continue;
+      port        = port_of_channel(channel);
+      class_start = $urandom_range(NUM_CLASSES - 1);
+      for (int j = 0; j < NUM_CLASSES; j++) begin
+        int    q;
+        copy_c copy;
+        q = queue_of(port, (class_start + j) % NUM_CLASSES);
+        if (closed[q] || queue_copies[q].size() == 0) continue;
+        copy         = queue_copies[q].pop_front();
+        copy.channel = channel;
+        copy.discard = $urandom_range(99) < discard_percent;
+        copy.edit    = edit_t'({$urandom, $urandom});
+        copy.out_words = edited_words(copy.frame.length, copy.edit);
+        copy.delta     = edit_delta(copy.edit);
+        channel_jobs[channel].push_back(copy);
+        outstanding[channel]++;
+        qm_bm_job_valid                  = 1'b1;
+        qm_bm_job.channel                = chan_t'(channel);
+        qm_bm_job.discard                = copy.discard;
+        qm_bm_job.desc.head              = cell_addr_t'(copy.frame.cells[0]);
+        qm_bm_job.desc.length            = frame_len_t'(copy.frame.length);
+        qm_bm_job.desc.tclass            = tclass_t'(copy.frame.tclass);
+        qm_bm_job.desc.multicast         = copy.multicast;
+        qm_bm_job.desc.ingress_port      = port_t'(port_of_channel(copy.frame.channel));
+        qm_bm_job.desc.trap_reason       = trap_reason_t'($urandom_range(3));
+        qm_bm_job.desc.edit              = copy.edit;
+        // the descriptor goes back when the job reaches the reader
+        early_desc[q]--;
+        late_step.push_back(step + LATE_STEPS);
+        late_queue.push_back(q);
+        late_cells.push_back(0);
+        late_descs.push_back(1);
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reader output, job completion and frees
+  // ---------------------------------------------------------------------------
+  function automatic copy_c word_target(int channel);
+    foreach (channel_jobs[channel][i]) begin
+      copy_c copy;
+      copy = channel_jobs[channel][i];
+      if (!copy.discard && copy.words_seen < copy.frame.ncells) return copy;
+    end
+    return null;
+  endfunction
+
+  task automatic schedule_tx(int at_step, int channel);
+    if (tx_schedule.exists(at_step)) begin
+      fail($sformatf("editor bus taken twice at step %0d (no idle cycle kept for a tail word)",
+                     at_step));
+    end
+    tx_schedule[at_step] = channel;
+  endtask
+
+  task automatic check_word();
+    copy_c copy;
+    int    channel;
+    int    index;
+    int    expect_bytes;
+    if (!bm_edit_valid) return;
+    channel = int'(bm_edit_word.channel);
+    copy    = word_target(channel);
+    if (copy == null) fail($sformatf("word on channel %0d with no job", channel));
+    index        = copy.words_seen;
+    expect_bytes = (index == copy.frame.ncells - 1)
+                 ? copy.frame.length - WORD_BYTES * index : WORD_BYTES;
+    if (bm_edit_word.data != copy.frame.data[index]) begin
+      fail($sformatf("frame %0d word %0d on channel %0d: data mismatch", copy.frame.id, index,
+                     channel));
+    end
+    if (bm_edit_word.start != (index == 0) || bm_edit_word.last != (index == copy.frame.ncells - 1)
+        || int'(bm_edit_word.bytes) != expect_bytes) begin
+      fail($sformatf("frame %0d word %0d framing wrong", copy.frame.id, index));
+    end
+    if (index == 0) begin
+      if (bm_edit_word.desc.head != cell_addr_t'(copy.frame.cells[0])
+          || bm_edit_word.desc.length != frame_len_t'(copy.frame.length)
+          || bm_edit_word.desc.edit != copy.edit) begin
+        fail($sformatf("frame %0d descriptor wrong on its start word", copy.frame.id));
+      end
+    end
+    copy.words_seen++;
+    words_read++;
+    // editor: one word out per word in. A frame that loses bytes runs one
+    // word behind, so its first word writes nothing and, if it keeps its word
+    // count, a tail word follows the last. A frame that gains a word writes
+    // it in the cycle after the last.
+    if (copy.delta >= 0 || index > 0) schedule_tx(step + EDIT_LATENCY, channel);
+    if (index == copy.frame.ncells - 1) begin
+      if ((copy.delta > 0 && copy.out_words > copy.frame.ncells)
+          || (copy.delta < 0 && copy.out_words == copy.frame.ncells)) begin
+        schedule_tx(step + EDIT_LATENCY + 1, channel);
+      end
+    end
+  endtask
+
+  task automatic check_done();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      copy_c copy;
+      if (!bm_sch_job_done[c]) continue;
+      if (channel_jobs[c].size() == 0) fail($sformatf("job done on idle channel %0d", c));
+      copy = channel_jobs[c].pop_front();
+      if (!copy.discard && copy.words_seen != copy.frame.ncells) begin
+        fail($sformatf("job done on channel %0d before its last word", c));
+      end
+      if (copy.discard && copy.words_seen != 0) fail("discard job produced words");
+      outstanding[c]--;
+      early_total[copy.queue] -= copy.frame.ncells;
+      late_step.push_back(step + LATE_STEPS);
+      late_queue.push_back(copy.queue);
+      late_cells.push_back(copy.frame.ncells);
+      late_descs.push_back(0);
+      copy.frame.copies_left--;
+    end
+  endtask
+
+  task automatic apply_late();
+    while (late_step.size() > 0 && late_step[0] <= step) begin
+      int q;
+      void'(late_step.pop_front());
+      q = late_queue.pop_front();
+      late_total[q] -= late_cells.pop_front();
+      late_desc[q]  -= late_descs.pop_front();
+    end
+  endtask
+
+  // A cell may leave only when no copy will still read it
+  task automatic check_free(cell_addr_t cell_addr, bit from_reader);
+    int     cell_index;
+    frame_c frame;
+    int     position;
+    cell_index = int'(cell_addr);
+    if (!owner.exists(cell_index)) fail($sformatf("cell %0h freed but not written", cell_index));
+    frame = owner[cell_index];
+    owner.delete(cell_index);
+    position = -1;
+    foreach (frame.cells[i]) begin
+      if (frame.cells[i] == cell_index) position = i;
+    end
+    if (!frame.recorded) fail($sformatf("cell of frame %0d freed before its record", frame.id));
+    if (from_reader) begin
+      copy_c copy;
+      copy = word_target(int'(u_dut.u_reader.chan_s1));
+      if (copy == null || copy.frame != frame || copy.multicast || copy.words_seen != position) begin
+        fail($sformatf("reader freed cell %0h of frame %0d out of turn", cell_index, frame.id));
+      end
+    end else if (frame.admit_mask != 0 && frame.copies_left != 0) begin
+      fail($sformatf("cell %0h of frame %0d released with copies left", cell_index, frame.id));
+    end
+    release_pushes += !from_reader;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transmit FIFOs
+  // ---------------------------------------------------------------------------
+  task automatic drive_tx();
+    int channel;
+    int written [NUM_CHANNELS];
+    edit_bm_tx_write = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) written[c] = 0;
+    if (tx_schedule.exists(step)) begin
+      channel = tx_schedule[step];
+      tx_schedule.delete(step);
+      edit_bm_tx_write[channel] = 1'b1;
+      occupancy[channel]++;
+      written[channel] = 1;
+      if (occupancy[channel] > TX_DEPTH) fail($sformatf("transmit FIFO %0d overflow", channel));
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drained_recent[c][1] = drained_recent[c][0];
+      drained_recent[c][0] = 0;
+      if (occupancy[c] > 0 && $urandom_range(99) < drain_percent[c]) begin
+        occupancy[c]--;
+        drained_recent[c][0] = 1;
+      end
+      // the room counts a write one cycle after the reader has seen it
+      // reported, and a drain two cycles late
+      tx_free[c] = 6'(TX_DEPTH - occupancy[c] + written[c] + tx_write_before[c]
+                      - drained_recent[c][0] - drained_recent[c][1]);
+      tx_write_before[c] = written[c];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One cycle of the model, between clock edges
+  // ---------------------------------------------------------------------------
+  bit traffic_on;
+
+  initial forever begin
+    @(negedge clk);
+    if (rst_n && traffic_on) begin
+      step++;
+      if (step > WATCHDOG) fail("cycle watchdog expired");
+      apply_late();
+      if (last_write_frame != null) capture_cell(last_write_frame);
+      check_admission();
+      check_word();
+      check_done();
+      if (u_dut.rd_stack_push) check_free(u_dut.rd_stack_cell, 1'b1);
+      if (u_dut.rel_stack_push[0]) check_free(u_dut.rel_stack_cell0, 1'b0);
+      if (u_dut.rel_stack_push[1]) check_free(u_dut.rel_stack_cell1, 1'b0);
+      if (int'(u_dut.rel_adm_pending) > max_release_pending) begin
+        max_release_pending = int'(u_dut.rel_adm_pending);
+      end
+      drive_write();
+      drive_record();
+      drive_job();
+      drive_tx();
+      qm_bm_class_room          = class_room;
+      room_history[step % 8]    = class_room;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task automatic reg_access(input bit write, input int addr, input int wdata,
+                            output int rdata, output bit error);
+    int wait_cycles;
+    @(negedge clk);
+    mgmt_bm_req.valid = 1'b1;
+    mgmt_bm_req.write = write;
+    mgmt_bm_req.addr  = REG_AW'(addr);
+    mgmt_bm_req.wdata = wdata;
+    wait_cycles = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 16) fail("register bus answer timed out");
+    end while (!bm_mgmt_rsp.ready);
+    rdata = int'(bm_mgmt_rsp.rdata);
+    error = bm_mgmt_rsp.error;
+    mgmt_bm_req = '0;
+  endtask
+
+  task automatic reg_write(int addr, int wdata);
+    int rdata;
+    bit error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    if (error) fail($sformatf("write to %0h answered error", addr));
+  endtask
+
+  task automatic reg_read(int addr, output int rdata);
+    bit error;
+    reg_access(1'b0, addr, 0, rdata, error);
+    if (error) fail($sformatf("read of %0h answered error", addr));
+  endtask
+
+  task automatic expect_reg(int addr, int value, string name);
+    int rdata;
+    reg_read(addr, rdata);
+    if (rdata != value) fail($sformatf("%s reads %0d, expected %0d", name, rdata, value));
+  endtask
+
+  task automatic set_reservation(int q, int cells, int descs);
+    reg_write(ADDR_QUEUE_INDEX, q);
+    reg_write(ADDR_QUEUE_CELL_RES, cells);
+    reg_write(ADDR_QUEUE_DESC_RES, descs);
+    pool_model  += cell_reserve_model[q] - cells;
+    dpool_model += desc_reserve_model[q] - descs;
+    cell_reserve_model[q] = cells;
+    desc_reserve_model[q] = descs;
+  endtask
+
+  task automatic set_shift(int shift);
+    reg_write(ADDR_THRESHOLD_SHIFT, shift & 'hf);
+    shift_model = shift;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phase control
+  // ---------------------------------------------------------------------------
+  task automatic run_steps(int count);
+    int target;
+    target = step + count;
+    while (step < target) @(negedge clk);
+  endtask
+
+  function automatic bit all_idle();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (active[c] != null || channel_jobs[c].size() != 0 || occupancy[c] != 0) return 0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (queue_copies[q].size() != 0) return 0;
+    end
+    return ready_records.size() == 0 && record_pipe.size() == 0 && late_step.size() == 0
+        && tx_schedule.num() == 0 && u_dut.rel_adm_pending == '0 && !u_dut.rd_ref_valid
+        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1;
+  endfunction
+
+  // Stop writing, open every queue and wait until everything has left
+  task automatic drain(string phase);
+    int limit;
+    writes_on = 1'b0;
+    write_percent = 100;
+    sched_on  = 1'b1;
+    job_percent = 100;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    class_room = '1;
+    limit = step + 400_000;
+    while (!all_idle()) begin
+      @(negedge clk);
+      if (step > limit) fail($sformatf("%s: traffic did not drain", phase));
+    end
+    run_steps(8);
+  endtask
+
+  // Every counter back at its reset value and every cell back on a stack
+  task automatic check_quiet(string phase);
+    int free_sum;
+    int rdata;
+    if (owner.num() != 0) fail($sformatf("%s: %0d cells never freed", phase, owner.num()));
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (early_total[q] != 0 || late_total[q] != 0 || early_desc[q] != 0 || late_desc[q] != 0)
+        fail($sformatf("%s: model queue %0d not empty", phase, q));
+    end
+    expect_reg(ADDR_STATUS, 1, "STATUS");
+    expect_reg(ADDR_SHARED_USED, 0, "SHARED_USED");
+    expect_reg(ADDR_DESC_SHARED_USED, 0, "DESC_SHARED_USED");
+    expect_reg(ADDR_RELEASE_PENDING, 0, "RELEASE_PENDING");
+    expect_reg(ADDR_SHARED_POOL, pool_model, "SHARED_POOL");
+    expect_reg(ADDR_DESC_POOL, dpool_model, "DESC_POOL");
+    free_sum = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_read(ADDR_BANK_FREE + 4 * b, rdata);
+      free_sum += rdata;
+    end
+    if (free_sum != NUM_CELLS - NUM_CHANNELS) begin
+      fail($sformatf("%s: %0d free cells, expected %0d", phase, free_sum,
+                     NUM_CELLS - NUM_CHANNELS));
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expect_reg(ADDR_INFLIGHT + 4 * c, 0, "CHANNEL_INFLIGHT");
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      reg_write(ADDR_QUEUE_INDEX, q);
+      expect_reg(ADDR_QUEUE_CELL_RUSED, 0, "QUEUE_CELL_RESERVED_USED");
+      expect_reg(ADDR_QUEUE_CELL_SUSED, 0, "QUEUE_CELL_SHARED_USED");
+      expect_reg(ADDR_QUEUE_DESC_RUSED, 0, "QUEUE_DESC_RESERVED_USED");
+      expect_reg(ADDR_QUEUE_DESC_SUSED, 0, "QUEUE_DESC_SHARED_USED");
+    end
+    $display("%s: quiet, %0d free cells, %0d words written, %0d read, %0d admission checks",
+             phase, free_sum, words_written, words_read, checks);
+  endtask
+
+  // Writes stay off until the phase has written its registers
+  function automatic void default_controls();
+    writes_on       = 1'b0;
+    write_percent   = 100;
+    sched_on        = 1'b1;
+    job_percent     = 70;
+    discard_percent = 5;
+    record_burst    = 0;
+    class_room      = '1;
+    // a third of the channels drain slowly, so their FIFOs run full
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drain_percent[c] = (c % 3 == 1) ? $urandom_range(10, 2) : $urandom_range(100, 20);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int init_count;
+    int rdata;
+    bit error;
+    int traffic_seed;
+
+    // fixed traffic seed, which +traffic_seed= can change for exploration
+    traffic_seed = 20261220;
+    void'($value$plusargs("traffic_seed=%d", traffic_seed));
+    void'($urandom(traffic_seed));
+    rst_n            = 1'b0;
+    traffic_on       = 1'b0;
+    fwd_bm_wr_valid  = 1'b0;
+    fwd_bm_wr_chan   = '0;
+    fwd_bm_wr_word   = '0;
+    fwd_bm_rec_valid = 1'b0;
+    fwd_bm_rec       = '0;
+    qm_bm_class_room = '1;
+    qm_bm_job_valid  = 1'b0;
+    qm_bm_job        = '0;
+    edit_bm_tx_write = '0;
+    mgmt_bm_req      = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(TX_DEPTH);
+    step          = 0;
+    next_frame_id = 0;
+    shift_model   = 0;
+    pool_model    = POOL_RESET;
+    dpool_model   = DPOOL_RESET;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cell_reserve_model[q] = CELL_RESERVE;
+      desc_reserve_model[q] = DESC_RESERVE;
+    end
+    for (int i = 0; i < 8; i++) room_history[i] = '1;
+    mode = MODE_RANDOM;
+    default_controls();
+    writes_on = 1'b0;
+    sched_on  = 1'b0;
+
+    // reset and init sweep length
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    init_count = 0;
+    // rising edges after the reset release, counted between edges
+    while (!bm_init_done) begin
+      @(negedge clk);
+      init_count++;
+      if (init_count > 2 * INIT_CYCLES) fail("init sweep did not end");
+    end
+    if (init_count != INIT_CYCLES) begin
+      fail($sformatf("init took %0d cycles, expected %0d", init_count, INIT_CYCLES));
+    end
+    $display("init: done after %0d cycles", init_count);
+
+    // register block
+    expect_reg(ADDR_SHARED_POOL, POOL_RESET, "SHARED_POOL");
+    expect_reg(ADDR_DESC_POOL, DPOOL_RESET, "DESC_POOL");
+    expect_reg(ADDR_ALLOWANCE, ALLOWANCE, "CHANNEL_ALLOWANCE");
+    reg_access(1'b0, 'h01C, 0, rdata, error);
+    if (!error) fail("unknown offset answered without error");
+    reg_access(1'b1, ADDR_STATUS, 0, rdata, error);
+    if (!error) fail("write to a status register answered without error");
+    reg_write(ADDR_ALLOWANCE + 4, 300);
+    expect_reg(ADDR_SHARED_POOL, POOL_RESET - 12, "SHARED_POOL after an allowance write");
+    reg_write(ADDR_ALLOWANCE + 4, ALLOWANCE);
+
+    traffic_on = 1'b1;
+
+    // random traffic: multicast, drops, discards, class room and backpressure
+    mode = MODE_RANDOM;
+    default_controls();
+    writes_on = 1'b1;
+    for (int burst = 0; burst < 8; burst++) begin
+      run_steps(4000);
+      class_room = class_mask_t'($urandom) | class_mask_t'($urandom);
+      run_steps(200);
+      class_room = '1;
+    end
+    drain("random");
+    check_quiet("random");
+
+    // DR-5: minimum frames all dropped at full write rate
+    mode = MODE_DROP_MIN;
+    default_controls();
+    sched_on = 1'b0;
+    max_release_pending = 0;
+    release_pushes = 0;
+    writes_on = 1'b1;
+    run_steps(12000);
+    drain("release");
+    $display("release: %0d cells released, most waiting %0d", release_pushes,
+             max_release_pending);
+    if (max_release_pending > 48) fail("release fell behind the write rate");
+    check_quiet("release");
+
+    // DR-2: flood and policed frames beside a reserved stream
+    mode = MODE_DR2;
+    default_controls();
+    discard_percent = 0;
+    dr2_reserved_queue = queue_of(1, 7);
+    dr2_flood_queue    = queue_of(2, 0);
+    set_reservation(dr2_reserved_queue, 64, 16);
+    closed[dr2_flood_queue] = 1'b1;
+    dr2_reserved_sent     = 0;
+    dr2_reserved_admitted = 0;
+    frames_refused        = 0;
+    writes_on             = 1'b1;
+    // flood until the shared pool refuses for a while
+    run_steps(20000);
+    while (frames_refused < 400) begin
+      run_steps(2000);
+      if (step > WATCHDOG / 2) fail("flood never filled the shared pool");
+    end
+    $display("isolation: reserved stream %0d of %0d admitted, %0d frames refused",
+             dr2_reserved_admitted, dr2_reserved_sent, frames_refused);
+    // with the flood still waiting, every counter must match the model
+    writes_on = 1'b0;
+    while (!settled()) run_steps(1);
+    check_counters("isolation");
+    writes_on = 1'b1;
+    drain("isolation");
+    if (dr2_reserved_admitted != dr2_reserved_sent) fail("reserved stream lost frames");
+    set_reservation(dr2_reserved_queue, CELL_RESERVE, DESC_RESERVE);
+    check_quiet("isolation");
+
+    // DR-9: back-to-back records, multicast floods and unicast
+    mode = MODE_DR9;
+    default_controls();
+    record_burst = 8;
+    discard_percent = 0;
+    job_percent = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    write_percent = 15;
+    frames_refused = 0;
+    writes_on = 1'b1;
+    run_steps(15000);
+    drain("completion");
+    if (frames_refused != 0) fail("copies refused with the pool empty");
+    check_quiet("completion");
+
+    // discard bursts: queues fill while closed, then every job discards
+    mode = MODE_RANDOM;
+    default_controls();
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+    writes_on = 1'b1;
+    run_steps(8000);
+    writes_on = 1'b0;
+    while (!writes_idle()) run_steps(1);
+    discard_percent = 100;
+    drain("discard");
+    check_quiet("discard");
+
+    // bank balance under waiting frames, then long frames
+    run_bank_balance();
+    check_quiet("balance");
+
+    // core reset in the middle of traffic, then traffic again
+    run_reset_in_traffic();
+    check_quiet("reset");
+
+    $display("PASS");
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank balance
+  // ---------------------------------------------------------------------------
+  task automatic run_bank_balance();
+    int free_count [NUM_BANKS];
+    int most;
+    int least;
+    int refused_before;
+    int written_before;
+    int read_before;
+    int start_step;
+    mode = MODE_BALANCE;
+    default_controls();
+    set_shift(3);
+    discard_percent = 0;
+    job_percent     = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    closed[queue_of(1, 1)] = 1'b1;
+    balance_toggle = 1'b0;
+    frames_refused = 0;
+    writes_on      = 1'b1;
+    // fill until the waiting frames have been refused for a while
+    while (frames_refused < 200) begin
+      run_steps(1000);
+      if (step > WATCHDOG / 2) fail("waiting frames never reached the threshold");
+    end
+    writes_on = 1'b0;
+    while (!settled()) run_steps(1);
+    check_counters("balance");
+    most  = 0;
+    least = NUM_CELLS;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_read(ADDR_BANK_FREE + 4 * b, free_count[b]);
+      if (free_count[b] > most) most = free_count[b];
+      if (free_count[b] < least) least = free_count[b];
+    end
+    $display("balance: %0d cells waiting, bank free %0d %0d %0d %0d", queue_total(queue_of(1, 1)),
+             free_count[0], free_count[1], free_count[2], free_count[3]);
+    // the allocation bound of three cells, the pre-allocated cells and the
+    // frees of the last frames that left after the final writes
+    if (most - least > 16) fail("banks out of balance under waiting frames");
+
+    // long frames from four channels at the eight-port line rate, read at once
+    mode = MODE_LONG;
+    writes_on      = 1'b1;
+    write_percent  = 70;
+    refused_before = frames_refused;
+    written_before = words_written;
+    read_before    = words_read;
+    start_step     = step;
+    run_steps(20000);
+    writes_on = 1'b0;
+    while (!writes_idle()) run_steps(1);
+    run_steps(600);
+    $display("long frames: %0d words written, %0d read in %0d cycles",
+             words_written - written_before, words_read - read_before, step - start_step);
+    if (frames_refused != refused_before) fail("long frames refused");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (channel_jobs[c].size() != 0 || ready_records.size() != 0) begin
+        $display("channel %0d jobs %0d words seen %0d, records waiting %0d, occupancy %0d",
+                 c, channel_jobs[c].size(), channel_jobs[c][0].words_seen, ready_records.size(),
+                 occupancy[c]);
+        $display("dut: started %b waiting %b pending %0d tx_free %0d job_valid %b eligible %b",
+                 u_dut.u_reader.started_q[c], u_dut.u_reader.waiting_q[c],
+                 u_dut.u_reader.pending_q[c], tx_free[c], u_dut.u_reader.job_valid[c],
+                 u_dut.u_reader.eligible[c]);
+        fail("reads did not keep up with long frames");
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (queue_copies[queue_of(p, 3)].size() != 0) fail("long frames left waiting");
+    end
+    set_shift(0);
+    drain("balance");
+  endtask
+
+  // Nothing moving except frames parked on closed queues
+  function automatic bit settled();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (active[c] != null || channel_jobs[c].size() != 0) return 1'b0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!closed[q] && queue_copies[q].size() != 0) return 1'b0;
+    end
+    return ready_records.size() == 0 && record_pipe.size() == 0 && late_step.size() == 0
+        && u_dut.rel_adm_pending == '0 && !u_dut.rd_ref_valid
+        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1;
+  endfunction
+
+  // Queue counters split as the specification says, and the pool sums
+  task automatic check_counters(string phase);
+    longint shared_sum;
+    longint desc_shared_sum;
+    shared_sum      = 0;
+    desc_shared_sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int reserve;
+      int desc_reserve;
+      reserve      = cell_reserve_model[q];
+      desc_reserve = desc_reserve_model[q];
+      shared_sum      += shared_of(early_total[q], reserve);
+      desc_shared_sum += shared_of(early_desc[q], desc_reserve);
+      if (early_total[q] != 0 || early_desc[q] != 0) begin
+        reg_write(ADDR_QUEUE_INDEX, q);
+        expect_reg(ADDR_QUEUE_CELL_RUSED, early_total[q] - int'(shared_of(early_total[q], reserve)),
+                   "QUEUE_CELL_RESERVED_USED");
+        expect_reg(ADDR_QUEUE_CELL_SUSED, int'(shared_of(early_total[q], reserve)),
+                   "QUEUE_CELL_SHARED_USED");
+        expect_reg(ADDR_QUEUE_DESC_RUSED,
+                   early_desc[q] - int'(shared_of(early_desc[q], desc_reserve)),
+                   "QUEUE_DESC_RESERVED_USED");
+        expect_reg(ADDR_QUEUE_DESC_SUSED, int'(shared_of(early_desc[q], desc_reserve)),
+                   "QUEUE_DESC_SHARED_USED");
+      end
+    end
+    expect_reg(ADDR_SHARED_USED, int'(shared_sum), "SHARED_USED");
+    expect_reg(ADDR_DESC_SHARED_USED, int'(desc_shared_sum), "DESC_SHARED_USED");
+    $display("%s: counters match, %0d cells and %0d descriptors in the shared pool", phase,
+             shared_sum, desc_shared_sum);
+  endtask
+
+  // Back to the state after reset, as the unit is
+  function automatic void reset_model();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      active[c]            = null;
+      outstanding[c]       = 0;
+      occupancy[c]         = 0;
+      drained_recent[c][0] = 0;
+      drained_recent[c][1] = 0;
+      tx_write_before[c]   = 0;
+      channel_jobs[c].delete();
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_copies[q].delete();
+      early_total[q]        = 0;
+      late_total[q]         = 0;
+      early_desc[q]         = 0;
+      late_desc[q]          = 0;
+      cell_reserve_model[q] = CELL_RESERVE;
+      desc_reserve_model[q] = DESC_RESERVE;
+    end
+    last_write_frame = null;
+    last_write_start = 1'b0;
+    ready_records.delete();
+    record_pipe.delete();
+    record_pipe_step.delete();
+    owner.delete();
+    late_step.delete();
+    late_queue.delete();
+    late_cells.delete();
+    late_descs.delete();
+    tx_schedule.delete();
+    shift_model = 0;
+    pool_model  = POOL_RESET;
+    dpool_model = DPOOL_RESET;
+  endfunction
+
+  task automatic run_reset_in_traffic();
+    int init_count;
+    mode = MODE_RANDOM;
+    default_controls();
+    writes_on = 1'b1;
+    run_steps(3000);
+
+    // reset with frames arriving, queued and being read
+    traffic_on = 1'b0;
+    @(negedge clk);
+    rst_n            = 1'b0;
+    fwd_bm_wr_valid  = 1'b0;
+    fwd_bm_rec_valid = 1'b0;
+    qm_bm_job_valid  = 1'b0;
+    edit_bm_tx_write = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(TX_DEPTH);
+    reset_model();
+    repeat (3) @(negedge clk);
+
+    // a register read in the first cycle after the reset
+    rst_n             = 1'b1;
+    mgmt_bm_req.valid = 1'b1;
+    mgmt_bm_req.write = 1'b0;
+    mgmt_bm_req.addr  = REG_AW'(ADDR_SHARED_POOL);
+    @(negedge clk);
+    init_count = 1;
+    if (!bm_mgmt_rsp.ready || bm_mgmt_rsp.error || int'(bm_mgmt_rsp.rdata) != POOL_RESET) begin
+      fail("register read in the first cycle after reset not answered");
+    end
+    mgmt_bm_req = '0;
+    while (!bm_init_done) begin
+      @(negedge clk);
+      init_count++;
+      if (init_count > 2 * INIT_CYCLES) fail("init sweep after reset did not end");
+    end
+    if (init_count != INIT_CYCLES) begin
+      fail($sformatf("init after reset took %0d cycles, expected %0d", init_count, INIT_CYCLES));
+    end
+
+    traffic_on = 1'b1;
+    default_controls();
+    writes_on = 1'b1;
+    run_steps(5000);
+    drain("reset");
+  endtask
+
+  function automatic bit writes_idle();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (active[c] != null) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int queue_total(int q);
+    return early_total[q];
+  endfunction
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,80 @@
+// =============================================================================
+// arn_bm_bind.sv : checker binds for the buffer manager
+// =============================================================================
+
+bind arn_buffer_manager arn_bm_checker u_bm_checker (
+  .clk                (core_clk),
+  .rst_n              (core_rst_n),
+  .bm_init_done       (bm_init_done),
+  .fwd_bm_wr_valid    (fwd_bm_wr_valid),
+  .fwd_bm_rec_valid   (fwd_bm_rec_valid),
+  .fwd_bm_rec         (fwd_bm_rec),
+  .bm_qm_frame_valid  (bm_qm_frame_valid),
+  .bm_qm_frame        (bm_qm_frame),
+  .alloc_stack_pop    (alloc_stack_pop),
+  .stack_alloc_index  (stack_alloc_index),
+  .stack_free_count   (stack_free_count),
+  .stack_alloc_ready  (stack_alloc_ready),
+  .rd_stack_push      (rd_stack_push),
+  .rd_stack_cell      (rd_stack_cell),
+  .rel_stack_push     (rel_stack_push),
+  .rel_stack_cell0    (rel_stack_cell0),
+  .rel_stack_cell1    (rel_stack_cell1),
+  .write_ram_valid_s1 (write_ram_valid_s1),
+  .write_ram_cell_s1  (write_ram_cell_s1),
+  .rd_ram_valid       (rd_ram_valid),
+  .rd_ram_cell        (rd_ram_cell),
+  .adm_rel_valid      (adm_rel_valid),
+  .adm_rel_req        (adm_rel_req),
+  .ref_rel_valid      (ref_rel_valid),
+  .ref_rel_req        (ref_rel_req),
+  .adm_regs_inflight  (adm_regs_inflight),
+  .rel_adm_pending    (rel_adm_pending),
+  .mgmt_bm_req        (mgmt_bm_req),
+  .bm_mgmt_rsp        (bm_mgmt_rsp)
+);
+
+bind arn_bm_free_stack arn_bm_stack_checker #(
+  .LEVEL_W    (LEVEL_W),
+  .WORD_CNT_W (WORD_CNT_W)
+) u_stack_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .alloc_stack_pop (alloc_stack_pop),
+  .free_stack_push (free_stack_push),
+  .level_q         (level_q),
+  .words_q         (words_q),
+  .fill_pending_q  (fill_pending_q),
+  .sweep_busy_q    (sweep_busy_q),
+  .free_count_q    (free_count_q)
+);
+
+bind arn_bm_reader arn_bm_reader_checker #(
+  .CREDIT_W (CREDIT_W)
+) u_reader_checker (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .qm_bm_job_valid  (qm_bm_job_valid),
+  .qm_bm_job        (qm_bm_job),
+  .job_push_ready   (job_push_ready),
+  .edit_bm_tx_write (edit_bm_tx_write),
+  .pending_q        (pending_q),
+  .credit_used_q    (credit_used_q),
+  .bm_edit_valid    (bm_edit_valid),
+  .bm_edit_word     (bm_edit_word),
+  .idle_q           (idle_q),
+  .rd_ram_valid     (rd_ram_valid)
+);
+
+bind arn_bm_release arn_bm_release_checker u_release_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .adm_rel_valid   (adm_rel_valid),
+  .drop_fifo_ready (drop_fifo_ready),
+  .ref_rel_valid   (ref_rel_valid),
+  .copy_fifo_ready (copy_fifo_ready),
+  .slot_active_q   (slot_active_q),
+  .drop_fifo_valid (drop_fifo_valid),
+  .copy_fifo_valid (copy_fifo_valid),
+  .pending_q       (pending_q)
+);

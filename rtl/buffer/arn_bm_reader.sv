@@ -1,0 +1,347 @@
+// =============================================================================
+// arn_bm_reader.sv : egress reader of the transmit channels
+// =============================================================================
+
+module arn_bm_reader
+  import arn_pkg::*;
+  import arn_bm_pkg::*;
+(
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+
+  // jobs
+  input  logic                                   qm_bm_job_valid,
+  input  egress_job_t                            qm_bm_job,
+  output logic        [NUM_CHANNELS-1:0]         bm_sch_job_done,
+  output logic                                   rd_adm_desc_free_valid,
+  output queue_t                                 rd_adm_desc_free_queue,
+
+  // transmit room
+  input  logic        [NUM_CHANNELS-1:0][5:0]    tx_free,
+  input  logic        [NUM_CHANNELS-1:0]         edit_bm_tx_write,
+
+  // data RAM
+  input  logic                                   write_ram_valid_s1,
+  input  logic        [BANK_W-1:0]               write_ram_bank_s1,
+  output logic                                   rd_ram_valid,
+  output cell_addr_t                             rd_ram_cell,
+  input  word_data_t  [NUM_BANKS-1:0]            ram_rd_data,
+  input  cell_addr_t  [NUM_BANKS-1:0]            ram_rd_next,
+
+  // editor
+  output logic                                   bm_edit_valid,
+  output egress_word_t                           bm_edit_word,
+
+  // frees and completed copies
+  output logic                                   rd_stack_push,
+  output cell_addr_t                             rd_stack_cell,
+  output logic                                   rd_ref_valid,
+  output done_op_t                               rd_ref_op,
+  input  logic                                   ref_rd_credit_return,
+  input  logic                                   rel_rd_credit_return
+);
+
+  localparam int NUM_PORT_CHANNELS = 2 * NUM_PORTS;
+  localparam int TREE_W            = $clog2(NUM_PORT_CHANNELS);
+  localparam int TREE_LEAVES       = 1 << TREE_W;
+  localparam int CREDIT_W          = $clog2(RELEASE_B_DEPTH + 1);
+
+  typedef logic signed [TX_CNT_W:0] metric_t;
+
+  typedef struct packed {
+    logic    valid;
+    metric_t metric;
+    chan_t   channel;
+  } candidate_t;
+
+  // ---------------------------------------------------------------------------
+  // Job arrival
+  // ---------------------------------------------------------------------------
+  reader_job_t arrival;
+
+  always_comb begin
+    logic signed [LEN_W+1:0] out_length;
+    out_length = $signed({2'b00, qm_bm_job.desc.length});
+    unique case (qm_bm_job.desc.edit.vlan_action)
+      VLAN_ADD:   out_length = out_length + 4;
+      VLAN_STRIP: out_length = out_length - 4;
+      default: begin
+      end
+    endcase
+    unique case (qm_bm_job.desc.edit.rtag_action)
+      RTAG_INSERT: out_length = out_length + 6;
+      RTAG_STRIP:  out_length = out_length - 6;
+      default: begin
+      end
+    endcase
+    arrival.job     = qm_bm_job;
+    arrival.egress_queue   = queue_of(qm_bm_job.channel, qm_bm_job.desc.tclass);
+    arrival.cells   = cells_of(qm_bm_job.desc.length);
+    arrival.grows   = cells_of(frame_len_t'(out_length)) > arrival.cells;
+    arrival.shrinks = cells_of(frame_len_t'(out_length)) < arrival.cells;
+    // The editor writes a tail word after the last cell when the frame gains
+    // a word, or when it shrinks within the same word count, because its
+    // output then runs one word behind.
+    arrival.tail_slot = arrival.grows
+                     || ((out_length < $signed({2'b00, qm_bm_job.desc.length}))
+                         && !arrival.shrinks);
+  end
+
+  assign rd_adm_desc_free_valid = qm_bm_job_valid;
+  assign rd_adm_desc_free_queue = arrival.egress_queue;
+
+  // ---------------------------------------------------------------------------
+  // Channel state
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NUM_CHANNELS-1:0][1:0] job_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [NUM_CHANNELS-1:0] job_valid;
+  logic        [NUM_CHANNELS-1:0] job_pop;
+  // The push ready of a job FIFO is only looked at by the bound checker,
+  // because a scheduler never has more than two jobs out per channel.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NUM_CHANNELS-1:0] job_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reader_job_t                    job       [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] started_q;
+  logic        [NUM_CHANNELS-1:0] waiting_q;
+  cell_addr_t                     cell_q    [NUM_CHANNELS];
+  frame_len_t                     remain_q  [NUM_CHANNELS];
+  logic        [TX_CNT_W-1:0]     pending_q [NUM_CHANNELS];
+  logic                           idle_q;
+  logic        [CREDIT_W-1:0]     credit_used_q;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_job_fifo
+    arn_fifo #(
+      .WIDTH ($bits(reader_job_t)),
+      .DEPTH (JOB_FIFO_DEPTH)
+    ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_valid (qm_bm_job_valid && (qm_bm_job.channel == chan_t'(c))),
+      .wr_ready (job_push_ready[c]),
+      .wr_data  (arrival),
+      .rd_valid (job_valid[c]),
+      .rd_ready (job_pop[c]),
+      .rd_data  (job[c]),
+      .level    (job_level[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eligibility
+  // ---------------------------------------------------------------------------
+  logic                           credit_ok;
+  cell_addr_t                     next_cell   [NUM_CHANNELS];
+  frame_len_t                     next_remain [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] next_last;
+  logic        [NUM_CHANNELS-1:0] is_discard;
+  logic        [1:0]              extra       [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] eligible;
+  metric_t                        metric      [NUM_CHANNELS];
+
+  assign credit_ok = credit_used_q < CREDIT_W'(RELEASE_B_DEPTH);
+
+  // A read needs room for its word, plus the word an edit adds after the
+  // last cell, and always one entry to spare against tx_free lagging a write.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic bank_ok;
+      logic room_ok;
+      logic needs_credit;
+      next_cell[c]   = started_q[c] ? cell_q[c] : job[c].job.desc.head;
+      next_remain[c] = started_q[c] ? remain_q[c] : job[c].job.desc.length;
+      next_last[c]   = next_remain[c] <= frame_len_t'(WORD_BYTES);
+      is_discard[c]  = job[c].job.discard;
+      extra[c]       = 2'd1 + 2'(next_last[c] && job[c].grows)
+                     - 2'(next_last[c] && job[c].shrinks);
+      metric[c]      = metric_t'({1'b0, tx_free[c]}) - metric_t'({1'b0, pending_q[c]});
+      bank_ok        = !(write_ram_valid_s1 && (write_ram_bank_s1 == next_cell[c].bank));
+      room_ok        = (TX_CNT_W'(pending_q[c]) + TX_CNT_W'(extra[c])) < TX_CNT_W'(tx_free[c]);
+      needs_credit   = is_discard[c] || (next_last[c] && job[c].job.desc.multicast);
+      if (is_discard[c]) begin
+        eligible[c] = job_valid[c] && credit_ok;
+      end else begin
+        eligible[c] = job_valid[c] && !waiting_q[c] && bank_ok && room_ok && !idle_q
+                   && (!needs_credit || credit_ok);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service choice
+  // ---------------------------------------------------------------------------
+  // The port channel with the most room left wins, lower index on a tie. The
+  // CPU channel is served only when no port channel can be.
+  candidate_t tree [2*TREE_LEAVES];
+  logic       pick_valid;
+  chan_t      pick;
+
+  always_comb begin
+    for (int i = 0; i < TREE_LEAVES; i++) begin
+      if (i < NUM_PORT_CHANNELS) begin
+        tree[TREE_LEAVES + i] = '{valid: eligible[i], metric: metric[i], channel: chan_t'(i)};
+      end else begin
+        tree[TREE_LEAVES + i] = '0;
+      end
+    end
+    tree[0] = '0;
+    for (int i = TREE_LEAVES - 1; i >= 1; i--) begin
+      if (tree[2*i].valid && (!tree[2*i+1].valid || (tree[2*i].metric >= tree[2*i+1].metric))) begin
+        tree[i] = tree[2*i];
+      end else begin
+        tree[i] = tree[2*i+1];
+      end
+    end
+    pick_valid = tree[1].valid || eligible[CPU_CHANNEL];
+    pick       = tree[1].valid ? tree[1].channel : chan_t'(CPU_CHANNEL);
+  end
+
+  logic        issue_read;
+  logic        issue_discard;
+  logic        issue_last;
+  logic        credit_take;
+  reader_job_t issue_job;
+
+  assign issue_job     = job[pick];
+  assign issue_discard = pick_valid && is_discard[pick];
+  assign issue_read    = pick_valid && !is_discard[pick];
+  assign issue_last    = next_last[pick];
+
+  assign credit_take  = issue_discard || (issue_read && issue_last && issue_job.job.desc.multicast);
+  assign rd_ram_valid = issue_read;
+  assign rd_ram_cell  = next_cell[pick];
+
+  always_comb begin
+    job_pop = '0;
+    job_pop[pick] = issue_discard || (issue_read && issue_last);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel updates
+  // ---------------------------------------------------------------------------
+  logic        read_valid_s1;
+  logic        discard_valid_s1;
+  chan_t       chan_s1;
+  cell_addr_t  cell_s1;
+  logic        start_s1;
+  logic        last_s1;
+  word_bytes_t bytes_s1;
+  // The word count and tail flags of the job are used at issue only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reader_job_t job_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    logic picked;
+    logic returned;
+
+    assign picked   = issue_read && (pick == chan_t'(c));
+    assign returned = read_valid_s1 && !last_s1 && (chan_s1 == chan_t'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        started_q[c] <= 1'b0;
+        waiting_q[c] <= 1'b0;
+        cell_q[c]    <= '0;
+        remain_q[c]  <= '0;
+        pending_q[c] <= '0;
+      end else begin
+        if (picked) begin
+          started_q[c] <= !issue_last;
+          waiting_q[c] <= !issue_last;
+          remain_q[c]  <= next_remain[c] - frame_len_t'(WORD_BYTES);
+        end
+        if (returned) begin
+          waiting_q[c] <= 1'b0;
+          cell_q[c]    <= ram_rd_next[cell_s1.bank];
+        end
+        if (picked || edit_bm_tx_write[c]) begin
+          pending_q[c] <= pending_q[c] + (picked ? TX_CNT_W'(extra[c]) : '0)
+                        - TX_CNT_W'(edit_bm_tx_write[c]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1    <= 1'b0;
+      discard_valid_s1 <= 1'b0;
+      idle_q           <= 1'b0;
+      credit_used_q    <= '0;
+      chan_s1          <= '0;
+      cell_s1          <= '0;
+      start_s1         <= 1'b0;
+      last_s1          <= 1'b0;
+      bytes_s1         <= '0;
+    end else begin
+      read_valid_s1    <= issue_read;
+      discard_valid_s1 <= issue_discard;
+      idle_q           <= issue_read && issue_last && issue_job.tail_slot;
+      if (credit_take || ref_rd_credit_return || rel_rd_credit_return) begin
+        credit_used_q <= credit_used_q + CREDIT_W'(credit_take)
+                       - CREDIT_W'(ref_rd_credit_return) - CREDIT_W'(rel_rd_credit_return);
+      end
+      if (pick_valid) begin
+        chan_s1  <= pick;
+        cell_s1  <= next_cell[pick];
+        start_s1 <= !started_q[pick];
+        last_s1  <= issue_last;
+        bytes_s1 <= issue_last ? word_bytes_t'(next_remain[pick]) : word_bytes_t'(WORD_BYTES);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      job_s1 <= issue_job;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output stage
+  // ---------------------------------------------------------------------------
+  logic done_s1;
+
+  assign done_s1 = discard_valid_s1 || (read_valid_s1 && last_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bm_edit_valid   <= 1'b0;
+      bm_sch_job_done <= '0;
+    end else begin
+      bm_edit_valid   <= read_valid_s1;
+      bm_sch_job_done <= '0;
+      if (done_s1) begin
+        bm_sch_job_done[chan_s1] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s1) begin
+      bm_edit_word <= '{channel: chan_s1,
+                        start:   start_s1,
+                        last:    last_s1,
+                        bytes:   bytes_s1,
+                        desc:    job_s1.job.desc,
+                        data:    ram_rd_data[cell_s1.bank]};
+    end
+  end
+
+  assign rd_stack_push = read_valid_s1 && !job_s1.job.desc.multicast;
+  assign rd_stack_cell = cell_s1;
+
+  assign rd_ref_valid = done_s1;
+  assign rd_ref_op    = '{head:         job_s1.job.desc.head,
+                          cells:        job_s1.cells,
+                          egress_queue: job_s1.egress_queue,
+                          multicast:    job_s1.job.desc.multicast,
+                          discard:      job_s1.job.discard};
+
+endmodule

@@ -1,0 +1,63 @@
+// =============================================================================
+// arn_bm_reader_checker.sv : assertions bound into arn_bm_reader
+// =============================================================================
+
+module arn_bm_reader_checker
+  import arn_pkg::*;
+  import arn_bm_pkg::*;
+#(
+  parameter int CREDIT_W = 4
+) (
+  // Checkers take whole records and look at a few fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          qm_bm_job_valid,
+  input egress_job_t                   qm_bm_job,
+  input logic [NUM_CHANNELS-1:0]       job_push_ready,
+  input logic [NUM_CHANNELS-1:0]       edit_bm_tx_write,
+  input logic [TX_CNT_W-1:0]           pending_q [NUM_CHANNELS],
+  input logic [CREDIT_W-1:0]           credit_used_q,
+  input logic                          bm_edit_valid,
+  input egress_word_t                  bm_edit_word,
+  input logic                          idle_q,
+  input logic                          rd_ram_valid
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_job_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qm_bm_job_valid |-> job_push_ready[qm_bm_job.channel])
+  else $error("job FIFO overflow on channel %0d", qm_bm_job.channel);
+
+  a_job_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qm_bm_job_valid |-> 32'(qm_bm_job.channel) < NUM_CHANNELS);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(credit_used_q) <= RELEASE_B_DEPTH)
+  else $error("release credits overdrawn");
+
+  a_idle_after_growth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle_q |-> !rd_ram_valid)
+  else $error("read issued in the cycle kept for an added word");
+
+  a_word_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_edit_valid |-> bm_edit_word.bytes != '0 && 32'(bm_edit_word.bytes) <= WORD_BYTES
+                      && (bm_edit_word.last || 32'(bm_edit_word.bytes) == WORD_BYTES));
+  /* verilator lint_on SYNCASYNCNET */
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    /* verilator lint_off SYNCASYNCNET */
+    a_pending_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      edit_bm_tx_write[c] |-> pending_q[c] != '0)
+    else $error("transmit write on channel %0d with no word in flight", c);
+    /* verilator lint_on SYNCASYNCNET */
+  end
+
+endmodule
