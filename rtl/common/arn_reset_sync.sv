@@ -10,7 +10,11 @@ module arn_reset_sync #(
   output logic rst_out_n
 );
 
+  // The last stage is shifted as data here and drives asynchronous resets
+  // outside, which is what a reset synchronizer does.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
