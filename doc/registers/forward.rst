@@ -1,0 +1,285 @@
+=====================================
+Forwarding
+=====================================
+
+1 Design
+========
+
+``arn_forward`` takes one word a cycle from the receive channels, writes it to
+the buffer manager, classifies the first word of every frame and looks it up
+in the VLAN table and the FDB. The lookup is a fixed pipeline with no stall,
+and every word, not only the first, passes through it. The lookup result of a
+frame therefore reaches the channel state together with its first word, and a
+frame record is issued when the last word leaves the pipeline. Since the
+pipeline carries at most one word a cycle, at most one frame ends in a cycle
+and no completion queue is needed.
+
+The unit is built from the following blocks.
+
+========================= ====================================================
+Module                    Function
+========================= ====================================================
+``arn_ingress_arbiter``   Channel choice, start spacing, CPU guarantee
+``arn_parser``            First word classification and port settings
+``arn_vlan_table``        VLAN RAM, initialisation sweep, management access
+``arn_fdb``               Two FDB ways, lookups, learn FIFO, table engine
+``arn_fdb_aging``         Paced aging sweep
+``arn_fwd_complete``      Channel state, frame records, statistics, learning
+``arn_fwd_regs``          Register block on the register bus
+========================= ====================================================
+
+The pipeline stages are listed below, counted from the cycle in which a word
+is taken from its channel (S0).
+
+===== ===========================================================================
+Stage Work
+===== ===========================================================================
+S1    Word issued on ``fwd_bm_wr_valid``, start word classified
+S2    VLAN read, FDB hashes, head cell taken from ``bm_fwd_wr_cell``
+S3    Both FDB ways read for the destination address
+S4    Both FDB ways read for the source address
+S5    Destination decision
+S6    Channel state updated, frame record built
+S7    ``fwd_bm_rec_valid`` and ``fwd_mgmt_rx_stat`` issued
+===== ===========================================================================
+
+2 Ingress Arbitration
+=====================
+
+The arbiter pops at most one word a cycle and none before ``init_done``. A
+start word is not taken in the cycle after a start word was taken, or while
+the FDB engine holds starts back (section 6.3). Port channels are served round
+robin. A channel that loses its turn only because its start word cannot go is
+remembered, one channel at a time, and served as soon as the start word may
+go.
+
+The CPU channel is served when no port channel can be, and first once it has
+waited 20 cycles with data. Start spacing and an FDB hold delay it by at most
+seven more cycles, so it is served at least once in every 32 cycles while it
+has data. The checker bound into ``arn_forward`` asserts this guarantee and
+the start spacing. The timestamp of a CPU frame is the PTP time in the cycle its first
+word is taken, without the fraction.
+
+3 Classification
+================
+
+Classification follows the interface specification, section 2.1, on the first
+word of the frame. The following rules settle the cases it leaves open.
+
+* A priority-tagged frame (VID 0) counts as tagged (``tagged_in`` set), takes
+  the port's PVID and keeps the PCP and DEI of its tag.
+* The PTP rule compares the EtherType that follows the VLAN tag and the
+  R-tag.
+* Frames from the CPU port are never trapped.
+* A copied frame whose ingress port is not a member of its VLAN goes to the
+  CPU port alone and is not counted as a VLAN drop.
+* A directed CPU frame takes the class from its ``tuser``, an untagged mask of
+  zero and ``dest_mask = 1 << port``. A port value above ``NUM_PORTS`` gives
+  an empty mask and the frame is dropped with ``DROP_NO_DEST``.
+* A frame that is dropped carries an empty ``dest_mask``.
+* ``drop_reason`` is ``DROP_RX_ERROR`` for any receive error, otherwise
+  ``DROP_VLAN`` or ``DROP_NO_DEST`` as found by the lookup.
+* The frame length saturates at 16,383 bytes. The receive statistic adds
+  four bytes for the FCS to frames from a port, and nothing to CPU frames.
+
+4 Register Map
+==============
+
+The block is placed at 0x02_0000 in the AXI4-Lite address space. Every
+register is 32 bits wide, and an offset not listed returns an error. The
+registers are listed below.
+
+========= ================== ====== ========== ==================================================
+Offset    Name               Access Reset      Description
+========= ================== ====== ========== ==================================================
+0x000     ``STATUS``         RO     0x0        Bit 0: initialisation sweep done
+0x004     ``AGE_PERIOD``     RW     0x1F6EA1   Aging period in units of 65,536 cycles, 0 disables
+0x008     ``TRAP_MASK``      RW     0xFFFF     Bit n enables DA 01-80-C2-00-00-0n
+0x00C     ``TRAP_CTRL``      RW     0x2        Trap actions, section 4.1
+0x010     ``LEARN_FULL``     RW     0x0        Learns refused by two full buckets
+0x014     ``VLAN_DROP``      RW     0x0        Frames dropped with ``DROP_VLAN``
+0x018     ``LEARN_OVERFLOW`` RW     0x0        Learn requests lost to a full learn FIFO
+0x100+16p ``PORT_VLAN[p]``   RW     0x00010001 Port p settings, section 4.2
+0x104+16p ``PORT_CLASS[p]``  RW     0x76543210 Port p priority-to-class table
+0x200     ``VLAN_INDEX``     RW     0x0        VID of the VLAN window
+0x204     ``VLAN_MEMBER``    RW     0x0        Member mask, bit ``NUM_PORTS`` is the CPU
+0x208     ``VLAN_UNTAGGED``  RW     0x0        Untagged mask
+0x20C     ``VLAN_LEARN``     RW     0x0        Bit 0: learning enable
+0x210     ``VLAN_CMD``       RW     0x0        Command on write, status on read
+0x300     ``FDB_MAC_LO``     RW     0x0        MAC bits 31:0
+0x304     ``FDB_MAC_HI``     RW     0x0        MAC bits 47:32 in 15:0, VID in 27:16
+0x308     ``FDB_ENTRY``      RW     0x0        Entry fields, section 5.2
+0x30C     ``FDB_INDEX``      RW     0x0        Way 13, bucket 12:2, slot 1:0
+0x310     ``FDB_CMD``        RW     0x0        Command on write, status on read
+========= ================== ====== ========== ==================================================
+
+The port registers exist for p from 0 to ``NUM_PORTS``, the CPU port
+included. The CPU port's PVID and class table apply to frames from the CPU
+that are not directed. The reset of ``AGE_PERIOD`` gives 300 s at 450 MHz.
+
+The three counters are 32 bits wide and saturate. A write of any value clears
+a counter. A clear and an event in the same cycle leave the counter at zero.
+
+4.1 TRAP_CTRL
+-------------
+
+The trap control fields are listed below. The reset redirects both rules.
+
+===== ================= =====================================================
+Bit   Name              Meaning
+===== ================= =====================================================
+0     ``RESERVED_COPY`` Reserved multicast: 0 redirect, 1 copy
+1     ``PTP_ENABLE``    EtherType 0x88F7 rule enabled
+2     ``PTP_COPY``      PTP: 0 redirect, 1 copy
+===== ================= =====================================================
+
+4.2 PORT_VLAN and PORT_CLASS
+----------------------------
+
+The fields of ``PORT_VLAN`` are listed below.
+
+======= ================ ================================================
+Bits    Name             Meaning
+======= ================ ================================================
+11:0    ``PVID``         VID of untagged and priority-tagged frames
+14:12   ``DEFAULT_PCP``  Priority of untagged frames
+16      ``LEARN``        Source learning on this port
+======= ================ ================================================
+
+``PORT_CLASS`` holds the traffic class for priority c in bits 4c+2:4c.
+
+5 Table Windows
+===============
+
+5.1 VLAN window
+---------------
+
+A write of 1 to ``VLAN_CMD`` reads entry ``VLAN_INDEX`` into the data
+registers, and a write of 2 writes the data registers to it. A read of
+``VLAN_CMD`` returns busy in bit 0 and done in bit 1. Done is cleared by the
+next command. A command written while busy, or any other value, is refused
+with an error and has no effect. Writes to the data registers are ignored
+while a command is busy.
+
+The VLAN RAM is read once per frame in S2. Since two start words are never
+taken in consecutive cycles, a management access waits at most one cycle and
+is done within three cycles of the command write, which the checker bound
+into ``arn_vlan_table`` asserts. A lookup whose read comes
+before a management write sees the old entry, and one whose read comes after
+it sees the new entry.
+
+The initialisation sweep writes VID 1 with every port and the CPU as members,
+all untagged and learning on, and every other VID with no members, no
+untagged ports and learning off. It takes 4,096 cycles.
+
+5.2 FDB window
+--------------
+
+The key of every command is ``FDB_MAC_HI`` and ``FDB_MAC_LO``. The commands
+are listed below.
+
+===== ========= ===================================================================
+Value Command   Action
+===== ========= ===================================================================
+1     Insert    Create or overwrite the key with ``FDB_ENTRY`` port and static bit, age set
+2     Delete    Invalidate the key
+3     Lookup    Find the key and return its entry and index
+4     Read      Read the entry at ``FDB_INDEX``, key returned in ``FDB_MAC_*``
+===== ========= ===================================================================
+
+The fields of ``FDB_ENTRY`` are listed below. Valid and age are results only.
+
+===== ========== ===============================================
+Bits  Name       Meaning
+===== ========== ===============================================
+3:0   ``PORT``   Destination port, ``NUM_PORTS`` is the CPU
+8     ``STATIC`` Never aged and never changed by learning
+9     ``AGE``    Used since the last aging visit
+10    ``VALID``  Entry holds a key
+===== ========== ===============================================
+
+A read of ``FDB_CMD`` returns the status below. A command written while busy,
+or a value outside 1 to 4, is refused with an error and has no effect. Writes
+to the key and entry registers are ignored while a command is busy. At done,
+``FDB_ENTRY`` and ``FDB_INDEX`` hold the entry found, inserted or read.
+
+===== ========= ========================================================
+Bit   Name      Meaning
+===== ========= ========================================================
+0     ``BUSY``  Command in progress
+1     ``DONE``  Last command finished
+2     ``FOUND`` Key found (insert, delete, lookup) or entry valid (read)
+3     ``FULL``  Insert refused, both buckets full
+===== ========= ========================================================
+
+6 FDB
+=====
+
+6.1 Organisation and hash
+-------------------------
+
+The FDB has two ways, each a one-port RAM of 2,048 buckets of four entries.
+An entry holds valid, static, age, VID, MAC and port. The key is the 60-bit
+value {VID, MAC} with the VID in the upper bits, so learning is independent
+per VLAN.
+
+The bucket hash is the CRC-32 polynomial 0x04C11DB7 applied to the key, most
+significant bit first, with an initial remainder of zero and no final
+inversion. Way 0 takes bits 10:0 of the remainder, and way 1 bits 26:16. For
+each key bit from 59 down to 0, the remainder is shifted left by one, and
+XORed with the polynomial when the bit shifted out differs from the key bit.
+
+A search checks way 0 before way 1 and lower slots first, and takes the first
+valid entry with the key. An insert takes the way whose bucket has fewer valid
+entries (way 0 on a tie) and its lowest free slot. When that bucket is full,
+both are full, and the insert is refused.
+
+6.2 Lookups and learning
+------------------------
+
+Each frame reads both ways for {VID, DA} in S3 and for {VID, SA} in S4. A hit
+on a unicast DA gives one port, and a miss or a group DA floods. Learning
+follows the interface specification, section 2.3, and is done at completion
+through an eight-entry learn FIFO and the table engine, so a frame with a
+receive error never changes the table. A frame whose source entry was static,
+or on the ingress port with its age set, at its S4 read sends no learn
+request. A delete or an aging step between that read and the end of the frame
+is therefore not undone by that frame. A learn request that finds the learn
+FIFO full is lost and counted in ``LEARN_OVERFLOW``, and the station is
+learned from its next frame.
+
+6.3 Table engine and bounds
+---------------------------
+
+Learning, aging and management share one engine. Each operation reads both
+buckets in one cycle, decides, and writes the changed ways in a later cycle,
+and no other operation runs in between, so every operation is atomic with
+respect to the others. The engine uses only cycles without a lookup read.
+When an access has waited four cycles, the engine holds new start words back
+at the arbiter until it gets its slot, which takes at most four more cycles.
+Each access therefore waits at most eight cycles, and an operation takes at
+most 22 cycles.
+
+A due aging visit is taken first. Otherwise management and learning alternate
+while both wait. A management command is done within 128 cycles of its
+command write, and a due aging visit starts within 64 cycles. The checker
+bound into ``arn_fdb`` asserts these bounds in ``make unit-fwd``.
+
+When management and a frame meet on one entry, the outcome follows the order
+of their table accesses. A lookup sees the table as written before its read.
+A learn and a management command take effect in the order the engine takes
+them, and each sees the result of the one before. A static entry inserted
+before a learn is kept, and a learn after a delete creates the entry again
+unless the frame's own lookup found it current (section 6.2).
+
+6.4 Aging
+---------
+
+The sweep visits one bucket index of both ways every ``AGE_PERIOD x 32``
+cycles and pauses 128 cycles after the last index, so the sweep period is
+``P = AGE_PERIOD x 65,536 + 128`` cycles. A visit clears the age bit of every
+dynamic entry that has it set and invalidates every dynamic entry that has it
+clear. A learn hit sets the age bit. A visit waits at most 64 cycles behind
+other table work. An entry is therefore removed no earlier than
+``AGE_PERIOD x 65,536`` cycles and no later than ``2P + 64`` cycles after it
+was last refreshed. The initialisation sweep clears both ways in 2,048 cycles.

@@ -1,0 +1,580 @@
+// =============================================================================
+// arn_fdb.sv : two-way hashed FDB with lookup and table engine
+// =============================================================================
+
+module arn_fdb
+  import arn_pkg::*;
+  import arn_fwd_pkg::*;
+#(
+  parameter int HOLD_AFTER  = 4,
+  parameter int LEARN_DEPTH = 8,
+  parameter int SWEEP_PAD   = 128
+) (
+  input  logic        core_clk,
+  input  logic        core_rst_n,
+  output logic        fdb_init_done,
+
+  // lookup, keys at S2, results at S5
+  input  logic        prs_fdb_valid_s2,
+  input  vid_t        prs_fdb_vid_s2,
+  input  mac_t        prs_fdb_da_s2,
+  input  mac_t        prs_fdb_sa_s2,
+  output logic        fdb_lkp_da_hit_s5,
+  output port_t       fdb_lkp_da_port_s5,
+  output logic        fdb_lkp_sa_hit_s5,
+  output logic        fdb_lkp_sa_static_s5,
+  output logic        fdb_lkp_sa_age_s5,
+  output port_t       fdb_lkp_sa_port_s5,
+
+  // learning requests from completion
+  input  logic        cmp_fdb_learn_valid,
+  input  learn_req_t  cmp_fdb_learn,
+
+  // management window
+  input  logic [23:0] regs_age_period,
+  input  logic        regs_fdb_cmd_valid,
+  input  fdb_cmd_t    regs_fdb_cmd,
+  input  fdb_key_t    regs_fdb_key,
+  input  port_t       regs_fdb_port,
+  input  logic        regs_fdb_static,
+  input  fdb_index_t  regs_fdb_index,
+  output logic        fdb_regs_busy,
+  output logic        fdb_regs_done,
+  output logic        fdb_regs_found,
+  output logic        fdb_regs_full,
+  output fdb_entry_t  fdb_regs_entry,
+  output fdb_index_t  fdb_regs_index,
+
+  // events and start hold
+  output logic        fdb_learn_full,
+  output logic        fdb_learn_overflow,
+  output logic        fdb_arb_hold
+);
+
+  localparam int ROW_W  = $bits(fdb_row_t);
+  localparam int WAIT_W = 5;
+
+  typedef enum logic [2:0] {
+    ENG_IDLE,
+    ENG_HASH,
+    ENG_READ,
+    ENG_DATA,
+    ENG_CALC,
+    ENG_WRITE
+  } eng_state_t;
+
+  typedef enum logic [1:0] {
+    OP_LEARN,
+    OP_AGE,
+    OP_MGMT
+  } eng_op_t;
+
+  // match of one key against both rows
+  typedef struct packed {
+    logic       hit;
+    logic       way;
+    fdb_slot_t  slot;
+    fdb_entry_t entry;
+  } row_match_t;
+
+  function automatic row_match_t match_rows(fdb_row_t row0, fdb_row_t row1, fdb_key_t key);
+    row_match_t result;
+    result = '0;
+    for (int w = FDB_WAYS - 1; w >= 0; w--) begin
+      for (int s = FDB_SLOTS - 1; s >= 0; s--) begin
+        fdb_entry_t entry;
+        entry = (w == 0) ? row0[s] : row1[s];
+        if (entry.valid && entry.vid == key.vid && entry.mac == key.mac) begin
+          result.hit   = 1'b1;
+          result.way   = w[0];
+          result.slot  = fdb_slot_t'(s);
+          result.entry = entry;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Initialisation sweep
+  // ---------------------------------------------------------------------------
+  logic        init_active_q;
+  fdb_bucket_t init_bucket_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      init_active_q <= 1'b1;
+      init_bucket_q <= '0;
+    end else if (init_active_q) begin
+      init_bucket_q <= init_bucket_q + 1'b1;
+      if (init_bucket_q == fdb_bucket_t'(FDB_BUCKETS - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fdb_init_done = !init_active_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookup pipeline
+  // ---------------------------------------------------------------------------
+  fdb_key_t    lkp_da_key_s2;
+  fdb_key_t    lkp_sa_key_s2;
+  logic        lkp_valid_s3;
+  logic        lkp_valid_s4;
+  fdb_key_t    lkp_da_key_s3;
+  fdb_key_t    lkp_sa_key_s3;
+  fdb_key_t    lkp_da_key_s4;
+  fdb_key_t    lkp_sa_key_s4;
+  fdb_key_t    lkp_sa_key_s5;
+  fdb_bucket_t lkp_da_bucket_s3 [FDB_WAYS];
+  fdb_bucket_t lkp_sa_bucket_s3 [FDB_WAYS];
+  fdb_bucket_t lkp_sa_bucket_s4 [FDB_WAYS];
+  fdb_row_t    ram_row [FDB_WAYS];
+  // A lookup needs neither the location nor every field of the entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_match_t  lkp_da_match_s4;
+  row_match_t  lkp_sa_match_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lkp_da_key_s2 = '{vid: prs_fdb_vid_s2, mac: prs_fdb_da_s2};
+  assign lkp_sa_key_s2 = '{vid: prs_fdb_vid_s2, mac: prs_fdb_sa_s2};
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lkp_valid_s3 <= 1'b0;
+      lkp_valid_s4 <= 1'b0;
+    end else begin
+      lkp_valid_s3 <= prs_fdb_valid_s2;
+      lkp_valid_s4 <= lkp_valid_s3;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (prs_fdb_valid_s2) begin
+      lkp_da_key_s3 <= lkp_da_key_s2;
+      lkp_sa_key_s3 <= lkp_sa_key_s2;
+      for (int w = 0; w < FDB_WAYS; w++) begin
+        lkp_da_bucket_s3[w] <= fdb_hash(lkp_da_key_s2, w[0]);
+        lkp_sa_bucket_s3[w] <= fdb_hash(lkp_sa_key_s2, w[0]);
+      end
+    end
+    if (lkp_valid_s3) begin
+      lkp_da_key_s4    <= lkp_da_key_s3;
+      lkp_sa_key_s4    <= lkp_sa_key_s3;
+      lkp_sa_bucket_s4 <= lkp_sa_bucket_s3;
+    end
+    if (lkp_valid_s4) begin
+      lkp_sa_key_s5      <= lkp_sa_key_s4;
+      fdb_lkp_da_hit_s5  <= lkp_da_match_s4.hit;
+      fdb_lkp_da_port_s5 <= lkp_da_match_s4.entry.port;
+    end
+  end
+
+  assign lkp_da_match_s4     = match_rows(ram_row[0], ram_row[1], lkp_da_key_s4);
+  assign lkp_sa_match_s5     = match_rows(ram_row[0], ram_row[1], lkp_sa_key_s5);
+  assign fdb_lkp_sa_hit_s5    = lkp_sa_match_s5.hit;
+  assign fdb_lkp_sa_static_s5 = lkp_sa_match_s5.entry.static_entry;
+  assign fdb_lkp_sa_age_s5    = lkp_sa_match_s5.entry.age;
+  assign fdb_lkp_sa_port_s5   = lkp_sa_match_s5.entry.port;
+
+  // ---------------------------------------------------------------------------
+  // Learn FIFO
+  // ---------------------------------------------------------------------------
+  logic       learn_push_ready;
+  logic       learn_pop_valid;
+  logic       learn_pop;
+  learn_req_t learn_head;
+
+  // The fill level is for the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(LEARN_DEPTH+1)-1:0] learn_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  arn_fifo #(
+    .WIDTH ($bits(learn_req_t)),
+    .DEPTH (LEARN_DEPTH)
+  ) u_learn_fifo (
+    .clk      (core_clk),
+    .rst_n    (core_rst_n),
+    .wr_valid (cmp_fdb_learn_valid),
+    .wr_ready (learn_push_ready),
+    .wr_data  (cmp_fdb_learn),
+    .rd_valid (learn_pop_valid),
+    .rd_ready (learn_pop),
+    .rd_data  (learn_head),
+    .level    (learn_level)
+  );
+
+  assign fdb_learn_overflow = cmp_fdb_learn_valid && !learn_push_ready;
+
+  // ---------------------------------------------------------------------------
+  // Aging pacing
+  // ---------------------------------------------------------------------------
+  logic        age_due;
+  fdb_bucket_t age_bucket;
+  logic        age_taken;
+
+  arn_fdb_aging #(
+    .SWEEP_PAD (SWEEP_PAD)
+  ) u_aging (
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_n),
+    .fdb_init_done   (fdb_init_done),
+    .regs_age_period (regs_age_period),
+    .age_eng_due     (age_due),
+    .age_eng_bucket  (age_bucket),
+    .eng_age_taken   (age_taken)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engine selection: aging first, learning and management in turn
+  // ---------------------------------------------------------------------------
+  eng_state_t  state_q;
+  eng_op_t     op_q;
+  fdb_cmd_t    cmd_q;
+  fdb_key_t    key_q;
+  port_t       port_q;
+  logic        static_q;
+  fdb_index_t  index_q;
+  fdb_key_t    mgmt_key_q;
+  port_t       mgmt_port_q;
+  fdb_bucket_t op_bucket_q;
+  fdb_bucket_t bucket_q [FDB_WAYS];
+  fdb_row_t    row_q    [FDB_WAYS];
+  fdb_row_t    new_row_q [FDB_WAYS];
+  logic        write_way_q [FDB_WAYS];
+  logic        mgmt_pending_q;
+  logic        mgmt_last_q;
+  logic        pick_age;
+  logic        pick_learn;
+  logic        pick_mgmt;
+
+  always_comb begin
+    pick_age   = 1'b0;
+    pick_learn = 1'b0;
+    pick_mgmt  = 1'b0;
+    if (state_q == ENG_IDLE && fdb_init_done) begin
+      if (age_due) begin
+        pick_age = 1'b1;
+      end else if (mgmt_pending_q && (mgmt_last_q == 1'b0 || !learn_pop_valid)) begin
+        pick_mgmt = 1'b1;
+      end else if (learn_pop_valid) begin
+        pick_learn = 1'b1;
+      end
+    end
+  end
+
+  assign age_taken = pick_age;
+  assign learn_pop = pick_learn;
+
+  // ---------------------------------------------------------------------------
+  // Table slot: a cycle with no lookup read
+  // ---------------------------------------------------------------------------
+  logic              slot_free;
+  logic              eng_wants;
+  logic              eng_go;
+  logic [WAIT_W-1:0] wait_q;
+
+  assign slot_free = !lkp_valid_s3 && !lkp_valid_s4 && !init_active_q;
+  assign eng_wants = state_q == ENG_READ || state_q == ENG_WRITE;
+  assign eng_go    = eng_wants && slot_free;
+
+  // Stop new start words while the engine has waited too long, so that the
+  // lookup reads drain and a slot opens within four more cycles.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wait_q       <= '0;
+      fdb_arb_hold <= 1'b0;
+    end else begin
+      if (!eng_wants || eng_go) begin
+        wait_q <= '0;
+      end else if (!(&wait_q)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      fdb_arb_hold <= eng_wants && !eng_go && wait_q >= WAIT_W'(HOLD_AFTER - 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row update
+  // ---------------------------------------------------------------------------
+  row_match_t  calc_match;
+  logic [2:0]  calc_count [FDB_WAYS];
+  logic        calc_insert_way;
+  fdb_slot_t   calc_free_slot;
+  logic        calc_room;
+  fdb_entry_t  calc_new_entry;
+  fdb_row_t    calc_row [FDB_WAYS];
+  logic        calc_write [FDB_WAYS];
+  logic        calc_found;
+  logic        calc_full;
+  fdb_entry_t  calc_entry;
+  fdb_index_t  calc_index;
+
+  assign calc_match = match_rows(row_q[0], row_q[1], key_q);
+
+  always_comb begin
+    for (int w = 0; w < FDB_WAYS; w++) begin
+      calc_count[w] = '0;
+      for (int s = 0; s < FDB_SLOTS; s++) begin
+        calc_count[w] = calc_count[w] + 3'(row_q[w][s].valid);
+      end
+    end
+    calc_insert_way = calc_count[1] < calc_count[0];
+    calc_room       = calc_count[calc_insert_way] < 3'(FDB_SLOTS);
+    calc_free_slot  = '0;
+    for (int s = FDB_SLOTS - 1; s >= 0; s--) begin
+      if (!row_q[calc_insert_way][s].valid) begin
+        calc_free_slot = fdb_slot_t'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    calc_row       = row_q;
+    calc_write     = '{default: 1'b0};
+    calc_found     = calc_match.hit;
+    calc_full      = 1'b0;
+    calc_entry     = calc_match.entry;
+    calc_index     = '{way: calc_match.way, bucket: bucket_q[calc_match.way], slot: calc_match.slot};
+    calc_new_entry = '{valid: 1'b1, static_entry: 1'b0, age: 1'b1,
+                       vid: key_q.vid, mac: key_q.mac, port: port_q};
+    case (op_q)
+      OP_AGE: begin
+        for (int w = 0; w < FDB_WAYS; w++) begin
+          for (int s = 0; s < FDB_SLOTS; s++) begin
+            if (row_q[w][s].valid && !row_q[w][s].static_entry) begin
+              calc_write[w] = 1'b1;
+              if (row_q[w][s].age) begin
+                calc_row[w][s].age = 1'b0;
+              end else begin
+                calc_row[w][s].valid = 1'b0;
+              end
+            end
+          end
+        end
+      end
+      OP_LEARN: begin
+        if (calc_match.hit) begin
+          if (!calc_match.entry.static_entry) begin
+            calc_row[calc_match.way][calc_match.slot].port = port_q;
+            calc_row[calc_match.way][calc_match.slot].age  = 1'b1;
+            calc_write[calc_match.way]                     = 1'b1;
+          end
+        end else if (calc_room) begin
+          calc_row[calc_insert_way][calc_free_slot] = calc_new_entry;
+          calc_write[calc_insert_way]               = 1'b1;
+        end else begin
+          calc_full = 1'b1;
+        end
+      end
+      default: begin
+        case (cmd_q)
+          FDB_CMD_INSERT: begin
+            calc_new_entry.static_entry = static_q;
+            if (calc_match.hit) begin
+              calc_row[calc_match.way][calc_match.slot] = calc_new_entry;
+              calc_write[calc_match.way]                = 1'b1;
+              calc_entry                                = calc_new_entry;
+            end else if (calc_room) begin
+              calc_row[calc_insert_way][calc_free_slot] = calc_new_entry;
+              calc_write[calc_insert_way]               = 1'b1;
+              calc_entry                                = calc_new_entry;
+              calc_index = '{way: calc_insert_way, bucket: bucket_q[calc_insert_way],
+                             slot: calc_free_slot};
+            end else begin
+              calc_full = 1'b1;
+            end
+          end
+          FDB_CMD_DELETE: begin
+            if (calc_match.hit) begin
+              calc_row[calc_match.way][calc_match.slot].valid = 1'b0;
+              calc_write[calc_match.way]                      = 1'b1;
+            end
+          end
+          FDB_CMD_READ: begin
+            calc_entry = row_q[index_q.way][index_q.slot];
+            calc_found = calc_entry.valid;
+            calc_index = index_q;
+          end
+          default: begin
+          end
+        endcase
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine sequence
+  // ---------------------------------------------------------------------------
+  logic eng_done;
+
+  assign eng_done      = (state_q == ENG_CALC && !(calc_write[0] || calc_write[1]))
+                         || (state_q == ENG_WRITE && eng_go);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q        <= ENG_IDLE;
+      op_q           <= OP_LEARN;
+      mgmt_pending_q <= 1'b0;
+      mgmt_last_q    <= 1'b0;
+      fdb_regs_done  <= 1'b0;
+      fdb_learn_full <= 1'b0;
+    end else begin
+      fdb_regs_done  <= eng_done && op_q == OP_MGMT;
+      fdb_learn_full <= state_q == ENG_CALC && op_q == OP_LEARN && calc_full;
+      if (regs_fdb_cmd_valid && !mgmt_pending_q) begin
+        mgmt_pending_q <= 1'b1;
+      end else if (eng_done && op_q == OP_MGMT) begin
+        mgmt_pending_q <= 1'b0;
+      end
+      unique case (state_q)
+        ENG_IDLE: begin
+          if (pick_age || pick_learn || pick_mgmt) begin
+            state_q <= ENG_HASH;
+          end
+          if (pick_age) begin
+            op_q <= OP_AGE;
+          end else if (pick_mgmt) begin
+            op_q        <= OP_MGMT;
+            mgmt_last_q <= 1'b1;
+          end else if (pick_learn) begin
+            op_q        <= OP_LEARN;
+            mgmt_last_q <= 1'b0;
+          end
+        end
+        ENG_HASH: begin
+          state_q <= ENG_READ;
+        end
+        ENG_READ: begin
+          if (eng_go) begin
+            state_q <= ENG_DATA;
+          end
+        end
+        ENG_DATA: begin
+          state_q <= ENG_CALC;
+        end
+        ENG_CALC: begin
+          state_q <= (calc_write[0] || calc_write[1]) ? ENG_WRITE : ENG_IDLE;
+        end
+        ENG_WRITE: begin
+          if (eng_go) begin
+            state_q <= ENG_IDLE;
+          end
+        end
+        default: begin
+          state_q <= ENG_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // management command, held until done
+  always_ff @(posedge core_clk) begin
+    if (regs_fdb_cmd_valid && !mgmt_pending_q) begin
+      cmd_q       <= regs_fdb_cmd;
+      static_q    <= regs_fdb_static;
+      index_q     <= regs_fdb_index;
+      mgmt_key_q  <= regs_fdb_key;
+      mgmt_port_q <= regs_fdb_port;
+    end
+  end
+
+  // operation key
+  always_ff @(posedge core_clk) begin
+    if (pick_learn) begin
+      key_q  <= '{vid: learn_head.vid, mac: learn_head.mac};
+      port_q <= learn_head.port;
+    end else if (pick_mgmt) begin
+      key_q        <= mgmt_key_q;
+      port_q       <= mgmt_port_q;
+      op_bucket_q <= index_q.bucket;
+    end else if (pick_age) begin
+      op_bucket_q <= age_bucket;
+    end
+  end
+
+  // bucket addresses
+  always_ff @(posedge core_clk) begin
+    if (state_q == ENG_HASH) begin
+      for (int w = 0; w < FDB_WAYS; w++) begin
+        if (op_q == OP_AGE || (op_q == OP_MGMT && cmd_q == FDB_CMD_READ)) begin
+          bucket_q[w] <= op_bucket_q;
+        end else begin
+          bucket_q[w] <= fdb_hash(key_q, w[0]);
+        end
+      end
+    end
+  end
+
+  // rows read and rows to write
+  always_ff @(posedge core_clk) begin
+    if (state_q == ENG_DATA) begin
+      row_q <= ram_row;
+    end
+    if (state_q == ENG_CALC) begin
+      new_row_q   <= calc_row;
+      write_way_q <= calc_write;
+    end
+  end
+
+  // management results
+  always_ff @(posedge core_clk) begin
+    if (state_q == ENG_CALC && op_q == OP_MGMT) begin
+      fdb_regs_found <= calc_found;
+      fdb_regs_full  <= calc_full;
+      fdb_regs_entry <= calc_entry;
+      fdb_regs_index <= calc_index;
+    end
+  end
+
+  assign fdb_regs_busy = mgmt_pending_q;
+
+  // ---------------------------------------------------------------------------
+  // Way RAMs
+  // ---------------------------------------------------------------------------
+  for (genvar w = 0; w < FDB_WAYS; w++) begin : g_way
+    logic        ram_en;
+    logic        ram_we;
+    fdb_bucket_t ram_addr;
+    fdb_row_t    ram_wdata;
+
+    always_comb begin
+      ram_en    = 1'b0;
+      ram_we    = 1'b0;
+      ram_addr  = bucket_q[w];
+      ram_wdata = new_row_q[w];
+      if (init_active_q) begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = init_bucket_q;
+        ram_wdata = '0;
+      end else if (lkp_valid_s3) begin
+        ram_en   = 1'b1;
+        ram_addr = lkp_da_bucket_s3[w];
+      end else if (lkp_valid_s4) begin
+        ram_en   = 1'b1;
+        ram_addr = lkp_sa_bucket_s4[w];
+      end else if (eng_go && state_q == ENG_READ) begin
+        ram_en = 1'b1;
+      end else if (eng_go && state_q == ENG_WRITE) begin
+        ram_en = write_way_q[w];
+        ram_we = 1'b1;
+      end
+    end
+
+    arn_ram_1rw #(
+      .WIDTH (ROW_W),
+      .DEPTH (FDB_BUCKETS)
+    ) u_way_ram (
+      .clk   (core_clk),
+      .en    (ram_en),
+      .we    (ram_we),
+      .addr  (ram_addr),
+      .wdata (ram_wdata),
+      .rdata (ram_row[w])
+    );
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+// =============================================================================
+// arn_forward_bind.sv : checker binds for the forwarding unit
+// =============================================================================
+
+bind arn_forward arn_forward_checker u_forward_checker (
+  .core_clk               (core_clk),
+  .core_rst_n             (core_rst_n),
+  .init_done              (init_done),
+  .mac_fwd_valid          (mac_fwd_valid),
+  .fwd_mac_ready          (fwd_mac_ready),
+  .mgmt_fwd_cpu_valid     (mgmt_fwd_cpu_valid),
+  .fwd_mgmt_cpu_ready     (fwd_mgmt_cpu_ready),
+  .fwd_bm_wr_valid        (fwd_bm_wr_valid),
+  .fwd_bm_wr_chan         (fwd_bm_wr_chan),
+  .fwd_bm_wr_start        (fwd_bm_wr_word.start),
+  .fwd_bm_wr_last         (fwd_bm_wr_word.last),
+  .fwd_bm_rec_valid       (fwd_bm_rec_valid),
+  .fwd_mgmt_rx_stat_valid (fwd_mgmt_rx_stat.valid)
+);
+
+bind arn_fdb arn_fdb_checker #(
+  .HOLD_AFTER (HOLD_AFTER)
+) u_fdb_checker (
+  .core_clk           (core_clk),
+  .core_rst_n         (core_rst_n),
+  .wait_q             (wait_q),
+  .slot_free          (slot_free),
+  .lkp_valid_s3       (lkp_valid_s3),
+  .lkp_valid_s4       (lkp_valid_s4),
+  .fdb_regs_busy      (fdb_regs_busy),
+  .fdb_learn_overflow (fdb_learn_overflow),
+  .age_pending        (u_aging.pending_q),
+  .age_due            (age_due),
+  .age_taken          (age_taken)
+);
+
+bind arn_vlan_table arn_vlan_table_checker u_vlan_table_checker (
+  .core_clk       (core_clk),
+  .core_rst_n     (core_rst_n),
+  .vlan_regs_busy (vlan_regs_busy)
+);
