@@ -1,0 +1,288 @@
+=====================================
+Port MAC (``arn_port_mac``)
+=====================================
+
+1 Operation
+===========
+
+Each port has one MAC. Its receive and transmit logic runs on the port's
+``xgmii_clk``, and its FIFO core sides, timestamp queues and registers run on
+``core_clk``. The MAC is built for two channels in each direction, index 0
+express and index 1 preemptable. In this release the MAC merge sublayer is not
+present. The preemptable receive channel carries no frames (``mac_fwd_valid[1]``
+is always low, ``mac_fwd_word[1]`` and ``mac_fwd_ts[1]`` are 0), and the
+preemptable transmit channel is a second transmit FIFO whose frames are sent
+whole.
+
+The submodules are listed in the following table.
+
+========================= ======== =================================================
+Module                    Clock    Function
+========================= ======== =================================================
+``arn_mac_rx_decode``     port     lane alignment, XGMII decode, CRC and length check
+``arn_mac_rx_gearbox``    port     64-to-256-bit gearbox, receive FIFO writer
+``arn_mac_rx_core``       core     timestamp FIFO, frame output, overflow pulses
+``arn_mac_tx_core``       core     transmit FIFO write filter, tags, stamp capture
+``arn_mac_tx_stamp``      core     transmit timestamp queue
+``arn_mac_tx``            port     channel choice, 256-to-64-bit gearbox, FCS, gap
+``arn_mac_cfg_sync``      port     configuration crossing
+``arn_mac_regs``          core     registers
+``arn_crc32_64``          either   CRC-32 over 0 to 8 bytes
+========================= ======== =================================================
+
+The FIFOs are ``arn_async_fifo`` instances. The receive FIFO holds 16 words of
+``chan_word_t``. Each transmit FIFO holds ``TX_FIFO_DEPTH`` (32) words of
+``tx_word_t``.
+
+2 Receive
+=========
+
+2.1 At XGMII
+------------
+
+A frame starts with the start character (0xFB) in lane 0 or lane 4, followed
+by six preamble bytes (0x55) and the SFD (0xD5) as data. A frame that starts
+in lane 4 is shifted by four lanes inside the MAC, so both start lanes behave
+alike. A start whose preamble or SFD is wrong is ignored, together with the
+rest of that frame.
+
+A frame ends at its first control character. A terminate (0xFD) ends it
+normally. Any other control character (error 0xFE, idle, a sequence or a new
+start) ends it with ``RX_CODING``, and the data that follows up to the next
+start is ignored. A start in lane 0 of the aligned stream that ends an open
+frame also starts the next frame. Outside frames, idle and ordered sets are
+ignored.
+
+Gaps down to 5 bytes are received. A gap under 5 bytes across a change of
+start lane can lose the terminate of the earlier frame, which then ends with
+``RX_CODING``.
+
+2.2 Checks
+----------
+
+The CRC-32 runs over all bytes after the SFD, FCS included, and a good frame
+leaves the residue 0xDEBB20E3. The length ``L`` counts the same bytes. The
+error code of a frame is the first that applies in the following table.
+
+=============== ===================================================================
+Code            Condition
+=============== ===================================================================
+``RX_CODING``   the frame ended at a control character other than terminate
+``RX_OVERSIZE`` ``L`` is above ``MAX_FRAME``
+``RX_RUNT``     ``L`` is below 64
+``RX_FCS``      the residue is wrong
+``RX_ABORT``    the frame was cut by a full FIFO or a port reset (section 2.4, 5)
+``RX_OK``       none of the above
+=============== ===================================================================
+
+The FCS is removed, so the core receives ``L - 4`` bytes of a frame that ends
+with a terminate. An oversized frame is closed as soon as its length passes
+``MAX_FRAME``, and the core receives at most ``MAX_FRAME`` bytes of it, which
+never take more than ``ceil(MAX_FRAME / 32)`` cells. A frame of fewer than 5
+bytes reaches the core as one word of one byte. Frames of every error code
+reach the core, and forwarding drops and counts them.
+
+2.3 At the core
+---------------
+
+The express channel presents the read side of its FIFO on ``mac_fwd_valid[0]``,
+``mac_fwd_word[0]`` and ``fwd_mac_ready[0]``. Every word but the last holds 32
+bytes. The start word is presented only once its timestamp is in the timestamp
+FIFO, and ``mac_fwd_ts[0]`` holds that timestamp while the start word is
+presented. The error code is valid on the last word.
+
+Each frame whose start word will be written to the FIFO toggles a start bit at
+its SFD. The core side captures ``tb_mac_rx_time`` at every change of the
+synchronized bit into a 20-entry timestamp FIFO, which is popped with the
+start word. Timestamps therefore stay paired with frames in order.
+
+2.4 Full FIFO
+-------------
+
+The fate of a frame is decided at its SFD. The frame is taken only when the
+FIFO has at least 4 free entries and no earlier frame is still being closed,
+which leaves room for the last words of the previous frame and the start word.
+A frame that is not taken is dropped whole and counted by one
+``mac_mgmt_rx_overflow`` pulse.
+
+When a later word of a taken frame finds the FIFO full, that word and the
+rest of the frame are dropped, and an extra last word coded ``RX_ABORT`` (1
+byte, data 0) is written as soon as there is room. The frame is counted by one
+``mac_mgmt_rx_overflow`` pulse. No frame is ever presented as good with words
+missing.
+
+2.5 Receive latency
+-------------------
+
+The start bit changes one ``xgmii_clk`` cycle after the rising edge that
+samples the word holding the SFD. The first byte after the SFD is sampled one
+cycle after that word for a lane-0 start, and by the same edge, four lanes
+later, for a lane-4 start. The change is seen in the core after two
+synchronizer stages and one edge detector, 2 to 3 core cycles, and the
+timestamp is the ``tb_mac_rx_time`` of that cycle. The time base's receive
+delay register compensates the fixed part. A timestamp is quantised to the
+XGMII word, so a lane-4 frame's first byte lies 3.2 ns later relative to its
+timestamp than a lane-0 frame's.
+
+3 Transmit
+==========
+
+3.1 At the core
+---------------
+
+The editor writes ``tx_word_t`` words with ``edit_mac_valid[ch]`` on the shared
+``edit_mac_word`` bus, without backpressure. ``mac_bm_tx_free[ch]`` is the
+free count of the channel's FIFO as the core sees it. It does not include a
+write made in the same cycle, and the buffer manager must never write into a
+full FIFO. The following conditions are assumed and are not checked by the
+MAC beyond its assertions.
+
+* Every frame holds at least 60 bytes. No padding is added.
+* Once a frame has been started, the core delivers at least one word every
+  four core cycles on that channel, or keeps its FIFO full.
+* ``ts_request`` and ``ts_tag`` are set on start words only.
+
+A start word with ``ts_request`` pushes its ``ts_tag`` into the channel's tag
+FIFO (20 entries) when it is written.
+
+3.2 At XGMII
+------------
+
+A frame is started when its start word is at the head of its FIFO and either
+the FIFO holds at least ``TX_THRESHOLD`` words or the frame's last word is in
+the FIFO. The express channel is chosen first. Channels are chosen only
+between frames.
+
+The MAC sends the start character, six preamble bytes and the SFD, the frame
+data, an FCS computed over the data, and a terminate. A frame starts in lane 0
+or lane 4 and ends in any lane. The gap is set by the deficit idle count of
+10GBASE-R: it is 12 bytes counted from the terminate to the next start, made 1
+to 3 bytes shorter while the deficit stays within 3, and longer otherwise, so
+the average gap under full load is 12 bytes and the shortest 9. Idle (0x07) is
+sent between frames.
+
+A frame whose FIFO runs empty before its last word is ended with an error
+character (0xFE) followed by a terminate, and its remaining words are
+discarded up to the next start word. With the assumptions of section 3.1 this
+does not happen.
+
+3.3 Transmit timestamps
+-----------------------
+
+A frame whose start word had ``ts_request`` toggles its channel's stamp bit
+in the cycle in which the start character is loaded into the output register.
+The core side captures ``tb_mac_tx_time`` at every change of the synchronized
+bit and pops the tag. The stamp is held for 4 core cycles and then queued in a
+4-entry FIFO, and ``mac_mgmt_tx_ts`` presents ``{valid, PORT, tag, timestamp}``
+until ``mgmt_mac_tx_ts_ready``. A stamp that finds the queue full is lost and
+counted in ``TX_STAMP_LOST``.
+
+3.4 Transmit latency
+--------------------
+
+The start decision, the slice register and the output register take 2
+``xgmii_clk`` cycles from the cycle in which the start word is eligible at the
+FIFO head to the start character at the pins. A word written by the core
+becomes visible at the read side 2 to 3 ``xgmii_clk`` cycles after the write.
+The first byte after the SFD leaves 1 cycle after the start character for a
+lane-0 start and 1.5 cycles after it for a lane-4 start. The stamp bit is seen
+in the core 2 to 3 core cycles after it changes, and the timestamp is the
+``tb_mac_tx_time`` of that cycle. The time base's transmit delay register
+compensates the fixed part.
+
+4 Registers
+===========
+
+Offsets are byte addresses inside the MAC block of the port. Every register
+is 32 bits wide. Bits not listed read as 0 and ignore writes. A read or write
+of an offset not in the table answers with ``error`` set and reads 0. Writes
+to read-only registers are ignored without error. A request is taken in the
+cycle it arrives and answered with ``ready`` in the next cycle. The registers
+are listed in the following table.
+
+====== ================= ====== ========== ==============================================================
+Offset Name              Access Reset      Description
+====== ================= ====== ========== ==============================================================
+0x00   CONTROL           RW     0x00000003 Bit 0 RX_ENABLE, bit 1 TX_ENABLE.
+0x04   MAX_FRAME         RW     0x00002400 Bits 13:0, longest good frame in bytes, FCS included (9,216).
+0x08   TX_THRESHOLD      RW     0x00000004 Bits 4:0, words in the FIFO that start a frame. 0 acts as 1.
+0x0C   STATUS            RO     0x00000000 Bit 0 receive FIFO in the joint reset, bit 1 express transmit
+                                           FIFO in the joint reset, bit 2 preemptable transmit FIFO in
+                                           the joint reset.
+0x10   RX_PORT_DROPS     RO     0x00000000 Bits 15:0, frames dropped at their SFD because receive was
+                                           disabled or the FIFO was in the joint reset. Wraps.
+0x14   TX_STAMP_LOST     RO     0x00000000 Bits 15:0, transmit timestamps lost to a full queue. Wraps.
+====== ================= ====== ========== ==============================================================
+
+``MAX_FRAME`` must lie between 64 and 9,216. A clear ``RX_ENABLE`` refuses new
+frames at their SFD and lets a frame in progress finish. A clear
+``TX_ENABLE`` starts no new frame, lets a frame in progress finish, and leaves
+queued frames in their FIFOs.
+
+The enables cross into the port domain through ``arn_sync`` with four stages,
+and ``MAX_FRAME`` and ``TX_THRESHOLD`` through ``arn_sync`` with two stages,
+bit by bit. The port domain takes a new ``MAX_FRAME`` only while it sees
+``RX_ENABLE`` clear, and a new ``TX_THRESHOLD`` only while it sees
+``TX_ENABLE`` clear. Software changes ``MAX_FRAME`` by clearing ``RX_ENABLE``,
+writing the length and setting ``RX_ENABLE`` again, and ``TX_THRESHOLD`` the
+same way with ``TX_ENABLE``. A value written while its enable is set takes
+effect at the next such sequence. Because the enables cross with two more
+stages than the values, the three writes may follow each other directly.
+
+``RX_PORT_DROPS`` counts in the port domain and is reset only by the port
+reset. It crosses into the core as a Gray code through ``arn_sync``.
+
+5 Resets
+========
+
+The port domain is reset by ``xgmii_rst_n`` through ``arn_reset_sync``. The
+core side uses ``core_rst_n`` as given. Each of the three FIFOs resets both its
+sides together through its own handshake. The toggles, counters and queues
+that must stay in step with a FIFO (receive start, refused and cut toggles
+with the timestamp FIFO, transmit stamp toggle with the tag FIFO and the
+complete-frame count) are reset on both sides by that FIFO's joint reset,
+through a reset synchronizer fed by the domain reset and the FIFO's
+``wr_in_reset`` or ``rd_in_reset``.
+
+The effect of a reset of one domain alone is given in the following table.
+
+============ =====================================================================================
+Reset        Effect
+============ =====================================================================================
+Port reset   The port logic clears and the transmit output goes to idle at once, which cuts a
+             frame on the line. All three FIFOs and their timestamp and tag FIFOs are emptied.
+             If the core has taken the start word of a receive frame and not its last word, the
+             express channel presents one extra last word coded ``RX_ABORT`` (1 byte, data 0).
+             While a transmit FIFO is in the joint reset its writes are taken and discarded and
+             ``mac_bm_tx_free`` reads the full depth. After the reset the channel discards words
+             up to the next start word, so no frame tail is sent. Frames still queued in the core
+             are sent after the reset.
+Core reset   Registers and all core state return to reset values. The FIFOs reset as above. A
+             transmit frame in progress is ended with an error character (0xFE) and a terminate
+             in the next lanes, then idle. Receive frames whose SFD arrives while the receive
+             FIFO is in the joint reset are dropped and counted in ``RX_PORT_DROPS``.
+============ =====================================================================================
+
+A transmit stamp toggle cleared by a port reset can look like one more change
+to the core side just before it enters the joint reset. Each stamp is
+therefore held for 4 core cycles and dropped if the joint reset arrives
+meanwhile. Nothing in either domain relies on initial values.
+
+6 Verification
+==============
+
+The unit testbench (``make unit-mac``, top ``tb_mac``) drives XGMII with
+frames of every length from 64 to 9,216 bytes on the express channel,
+checked word by word at the core against an independent bitwise CRC-32, and
+with both start lanes and gaps of 5 to 12 bytes. It covers bad FCS, runts,
+oversized frames, an error character and a new start inside a frame, a
+maximum length of 1,518 bytes, and a stalled core with refused and cut frames
+counted against the overflow pulses. On transmit it checks preamble, SFD,
+data, FCS, start lanes and gaps, the average gap of 12 bytes under full load,
+the start threshold and the transmit timestamps. Port and core resets in
+mid-frame in both directions are checked for phantom, replayed or truncated
+frames, and receive timestamps are checked against the SFD time of their own
+frame. The core runs at 450 MHz, and XGMII at 156.25 MHz and 100 ppm fast.
+
+In ``make unit-mac`` the gap under full load averaged 12.0 bytes (3,935 bytes
+over 328 gaps), and the shortest gap was 9 bytes.

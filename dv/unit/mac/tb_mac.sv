@@ -1,0 +1,1277 @@
+// =============================================================================
+// tb_mac.sv : port MAC unit testbench
+// =============================================================================
+
+// Models are updated with blocking assignments inside clocked blocks.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off ZERODLY */
+module tb_mac;
+  import arn_pkg::*;
+
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int          PORT          = 3;
+  localparam real         CORE_HALF_PS  = 1111.0;
+  localparam real         XGMII_HALF_PS = 3200.0;
+  localparam real         PPM_OFFSET    = 100.0;
+  localparam int          SEED          = 7;
+  localparam longint      WATCHDOG      = 64'd24_000_000;
+  localparam int          RX_LAT_MIN    = 6;
+  localparam int          RX_LAT_MAX    = 9;
+  localparam int          TX_LAT_MIN    = -2;
+  localparam int          TX_LAT_MAX    = 1;
+  localparam logic [31:0] CRC_POLY      = 32'hEDB8_8320;
+
+  localparam logic [REG_AW-1:0] ADDR_CONTROL       = 'h00;
+  localparam logic [REG_AW-1:0] ADDR_MAX_FRAME     = 'h04;
+  localparam logic [REG_AW-1:0] ADDR_TX_THRESHOLD  = 'h08;
+  localparam logic [REG_AW-1:0] ADDR_STATUS        = 'h0C;
+  localparam logic [REG_AW-1:0] ADDR_RX_PORT_DROPS = 'h10;
+
+  typedef byte unsigned bytes_t[$];
+
+  // ---------------------------------------------------------------------------
+  // Clocks and DUT
+  // ---------------------------------------------------------------------------
+  logic core_clk;
+  logic xgmii_clk;
+  logic core_rst_n;
+  logic xgmii_rst_n;
+  real  xgmii_half_ps;
+
+  logic       [63:0]     xgmii_rxd;
+  logic       [ 7:0]     xgmii_rxc;
+  logic       [63:0]     xgmii_txd;
+  logic       [ 7:0]     xgmii_txc;
+  logic       [1:0]      mac_fwd_valid;
+  chan_word_t [1:0]      mac_fwd_word;
+  timestamp_t [1:0]      mac_fwd_ts;
+  logic       [1:0]      fwd_mac_ready;
+  logic       [1:0]      edit_mac_valid;
+  tx_word_t              edit_mac_word;
+  logic       [1:0][5:0] mac_bm_tx_free;
+  timestamp_t            tb_mac_rx_time;
+  timestamp_t            tb_mac_tx_time;
+  tx_ts_t                mac_mgmt_tx_ts;
+  logic                  mgmt_mac_tx_ts_ready;
+  logic                  mac_mgmt_rx_overflow;
+  reg_req_t              mgmt_mac_req;
+  reg_rsp_t              mac_mgmt_rsp;
+
+  arn_port_mac #(
+    .PORT (PORT)
+  ) u_dut (
+    .xgmii_clk            (xgmii_clk),
+    .xgmii_rst_n          (xgmii_rst_n),
+    .core_clk             (core_clk),
+    .core_rst_n           (core_rst_n),
+    .xgmii_rxd            (xgmii_rxd),
+    .xgmii_rxc            (xgmii_rxc),
+    .xgmii_txd            (xgmii_txd),
+    .xgmii_txc            (xgmii_txc),
+    .mac_fwd_valid        (mac_fwd_valid),
+    .mac_fwd_word         (mac_fwd_word),
+    .mac_fwd_ts           (mac_fwd_ts),
+    .fwd_mac_ready        (fwd_mac_ready),
+    .edit_mac_valid       (edit_mac_valid),
+    .edit_mac_word        (edit_mac_word),
+    .mac_bm_tx_free       (mac_bm_tx_free),
+    .tb_mac_rx_time       (tb_mac_rx_time),
+    .tb_mac_tx_time       (tb_mac_tx_time),
+    .mac_mgmt_tx_ts       (mac_mgmt_tx_ts),
+    .mgmt_mac_tx_ts_ready (mgmt_mac_tx_ts_ready),
+    .mac_mgmt_rx_overflow (mac_mgmt_rx_overflow),
+    .mgmt_mac_req         (mgmt_mac_req),
+    .mac_mgmt_rsp         (mac_mgmt_rsp)
+  );
+
+  initial begin
+    core_clk      = 1'b0;
+    xgmii_clk     = 1'b0;
+    xgmii_half_ps = XGMII_HALF_PS;
+    xgmii_edge_ps = 0.0;
+  end
+
+  // Times are in picoseconds. The XGMII edges follow a real-valued schedule,
+  // so an offset of 100 ppm is kept on average.
+  real xgmii_edge_ps;
+
+  always #(int'(CORE_HALF_PS)) core_clk = !core_clk;
+
+  always begin
+    xgmii_edge_ps = xgmii_edge_ps + xgmii_half_ps;
+    #(longint'(xgmii_edge_ps) - longint'($time));
+    xgmii_clk = !xgmii_clk;
+  end
+
+  // core cycle count, also the time base seen by the MAC
+  longint cycle;
+  bit     trace_on;
+
+  initial begin
+    trace_on = $test$plusargs("trace");
+  end
+
+  always @(posedge core_clk) begin
+    cycle = cycle + 1;
+    if (trace_on && (cycle % 20000) == 0) begin
+      $display("[%0d] rx queue %0d order %0d tx words %0d/%0d order %0d/%0d", cycle, rx_lanes.size(),
+               rx_order.size(), tx_words[0].size(), tx_words[1].size(), tx_order[0].size(),
+               tx_order[1].size());
+      $fflush();
+    end
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d core cycles", cycle);
+    end
+  end
+
+  always_comb begin
+    tb_mac_rx_time     = '0;
+    tb_mac_rx_time.ns  = 30'(cycle);
+    tb_mac_tx_time     = '0;
+    tb_mac_tx_time.ns  = 30'(cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference CRC, one bit at a time
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] ref_fcs(bytes_t data, int count);
+    logic [31:0] crc;
+    logic        feedback;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        feedback = crc[0] ^ data[i][b];
+        crc      = crc >> 1;
+        if (feedback) begin
+          crc = crc ^ CRC_POLY;
+        end
+      end
+    end
+    return ~crc;
+  endfunction
+
+  int unsigned loss_epoch;
+  bit          loss_active;
+
+  function automatic void fail(string message);
+    $fatal(1, "[%0d] %s", cycle, message);
+  endfunction
+
+  // ===========================================================================
+  // Receive driver
+  // ===========================================================================
+  typedef struct {
+    bytes_t      frame_bytes;   // payload and FCS as sent
+    int          payload_len;
+    rx_error_t   error;
+    int          max_len;
+    bit          optional;
+    int unsigned epoch;
+    longint      sfd_cycle;
+  } rx_expect_t;
+
+  rx_expect_t  rx_expect [int];
+  int          rx_order [$];
+  int          rx_next_id;
+  logic [8:0]  rx_lanes [$];       // {control, byte}
+  int          rx_tags [$];        // frame id at SFD and last byte, else -1
+  longint      rx_position;        // stream position of the next pushed byte
+  int          rx_max_len;
+
+  localparam int TAG_NONE = -1;
+  localparam int TAG_END  = 1 << 30;
+
+  task automatic rx_push(logic control, byte unsigned value, int tag);
+    rx_lanes.push_back({control, value});
+    rx_tags.push_back(tag);
+    rx_position++;
+  endtask
+
+  // Sends one frame. kind: 0 good, 1 bad FCS, 2 coding error at error_at,
+  // 3 cut by a new start after cut_at bytes.
+  task automatic rx_send(bytes_t payload, int kind, int lane, int gap, int error_at);
+    rx_expect_t expect_entry;
+    logic [31:0] fcs;
+    bytes_t      frame_bytes;
+    int          id;
+    int          total;
+    id = rx_next_id++;
+    frame_bytes = payload;
+    fcs = ref_fcs(payload, payload.size());
+    if (kind == 1) begin
+      fcs = fcs ^ 32'h0000_0100;
+    end
+    for (int i = 0; i < 4; i++) begin
+      frame_bytes.push_back(fcs[8*i +: 8]);
+    end
+    total = frame_bytes.size();
+
+    expect_entry.frame_bytes        = frame_bytes;
+    expect_entry.payload_len = payload.size();
+    expect_entry.max_len     = rx_max_len;
+    expect_entry.optional    = 1'b0;
+    expect_entry.epoch       = loss_epoch;
+    expect_entry.sfd_cycle   = -1;
+    if (kind == 2 || kind == 3) begin
+      expect_entry.error = RX_CODING;
+    end else if (total > rx_max_len) begin
+      expect_entry.error = RX_OVERSIZE;
+    end else if (total < MIN_FRAME_BYTES) begin
+      expect_entry.error = RX_RUNT;
+    end else if (kind == 1) begin
+      expect_entry.error = RX_FCS;
+    end else begin
+      expect_entry.error = RX_OK;
+    end
+    rx_expect[id] = expect_entry;
+    rx_order.push_back(id);
+
+    // alignment: at least gap idles, then to the chosen lane
+    for (int i = 0; i < gap; i++) begin
+      rx_push(1'b1, 8'h07, TAG_NONE);
+    end
+    if (lane < 0) begin
+      lane = int'(rx_position % 8);
+    end
+    while ((rx_position % 8) != longint'(lane)) begin
+      rx_push(1'b1, 8'h07, TAG_NONE);
+    end
+    rx_lane_starts[lane / 4]++;
+    rx_push(1'b1, 8'hFB, TAG_NONE);
+    for (int i = 0; i < 6; i++) begin
+      rx_push(1'b0, 8'h55, TAG_NONE);
+    end
+    rx_push(1'b0, 8'hD5, id);
+    for (int i = 0; i < total; i++) begin
+      if ((kind == 2) && (i == error_at)) begin
+        rx_push(1'b1, 8'hFE, TAG_NONE);
+      end else if ((kind == 3) && (i == error_at)) begin
+        while ((rx_position % 4) != 0) begin
+          rx_push(1'b0, 8'hAA, TAG_NONE);
+        end
+        return;
+      end else begin
+        rx_push(1'b0, frame_bytes[i], (i == total - 1) ? (TAG_END + id) : TAG_NONE);
+      end
+    end
+    rx_push(1'b1, 8'hFD, TAG_NONE);
+  endtask
+
+  // A short queue is padded with idles, which moves the stream position on.
+  always @(posedge xgmii_clk) begin
+    logic [63:0] data;
+    logic [ 7:0] control;
+    logic [8:0] lane_value;
+    int         tag;
+    if (rx_lanes.size() < 8) begin
+      while ((rx_position % 8) != 0) begin
+        rx_push(1'b1, 8'h07, TAG_NONE);
+      end
+      if (rx_lanes.size() == 0) begin
+        for (int i = 0; i < 8; i++) begin
+          rx_push(1'b1, 8'h07, TAG_NONE);
+        end
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      lane_value        = rx_lanes.pop_front();
+      tag               = rx_tags.pop_front();
+      control[i]        = lane_value[8];
+      data[8*i +: 8]    = lane_value[7:0];
+      if (tag >= TAG_END) begin
+        if (loss_active || (rx_expect[tag - TAG_END].epoch != loss_epoch)) begin
+          rx_expect[tag - TAG_END].optional = 1'b1;
+        end
+      end else if (tag >= 0) begin
+        rx_expect[tag].sfd_cycle = cycle;
+        if (loss_active) begin
+          rx_expect[tag].optional = 1'b1;
+        end
+        rx_expect[tag].epoch = loss_epoch;
+      end
+    end
+    xgmii_rxd <= data;
+    xgmii_rxc <= control;
+  end
+
+  // ===========================================================================
+  // Receive monitor at the core side
+  // ===========================================================================
+  int          rx_ready_percent;
+  bytes_t      rx_frame;
+  bit          rx_open;
+  longint      rx_frame_ts;
+  int          rx_received;
+  int          rx_good;
+  int          rx_skipped;
+  int          rx_cut;
+  int          rx_overflow_pulses;
+  int          rx_abort_words;
+  int          rx_lat_min;
+  int          rx_lat_max;
+  int          rx_lane_starts [2];
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      fwd_mac_ready[0] <= ($urandom_range(99) < rx_ready_percent);
+    end
+    fwd_mac_ready[1] <= 1'($urandom_range(1));
+  end
+
+  always @(posedge core_clk) begin
+    if (mac_fwd_valid[1]) begin
+      fail("preemptable receive channel presented a word");
+    end
+    if (core_rst_n && mac_mgmt_rx_overflow) begin
+      rx_overflow_pulses++;
+    end
+    if (!core_rst_n) begin
+      rx_open = 1'b0;
+      rx_frame.delete();
+    end else if (mac_fwd_valid[0] && fwd_mac_ready[0]) begin
+      chan_word_t word;
+      word = mac_fwd_word[0];
+      if (word.bytes == 0 || word.bytes > 32) begin
+        fail($sformatf("word with %0d bytes", word.bytes));
+      end
+      if (word.start) begin
+        if (rx_open) begin
+          fail("start word inside an open frame");
+        end
+        rx_open     = 1'b1;
+        rx_frame_ts = longint'(mac_fwd_ts[0].ns);
+        rx_frame.delete();
+      end else if (!rx_open) begin
+        fail("word outside a frame");
+      end
+      if (!word.last && word.bytes != 32) begin
+        fail("short word before the last");
+      end
+      for (int i = 0; i < int'(word.bytes); i++) begin
+        rx_frame.push_back(word.data[8*i +: 8]);
+      end
+      if (word.last) begin
+        rx_open = 1'b0;
+        if (word.error == RX_ABORT) begin
+          rx_abort_words++;
+        end
+        rx_check(word.error);
+      end
+    end
+  end
+
+  function automatic int frame_id(bytes_t data);
+    return {data[3], data[2], data[1], data[0]};
+  endfunction
+
+  task automatic rx_check(rx_error_t error);
+    int          id;
+    rx_expect_t  expect_entry;
+    int          latency;
+    bit          match;
+    rx_received++;
+    forever begin
+      if (rx_order.size() == 0) begin
+        fail($sformatf("phantom frame of %0d bytes, error %0d", rx_frame.size(), error));
+      end
+      id           = rx_order[0];
+      expect_entry = rx_expect[id];
+      match = (rx_frame.size() >= 4) && (expect_entry.payload_len >= 4) &&
+              (frame_id(rx_frame) == frame_id(expect_entry.frame_bytes));
+      if (match || !expect_entry.optional || (rx_frame.size() < 4)) begin
+        break;
+      end
+      rx_skipped++;
+      void'(rx_order.pop_front());
+      rx_expect.delete(id);
+    end
+    void'(rx_order.pop_front());
+    rx_expect.delete(id);
+
+    if (error == RX_OK) begin
+      if (expect_entry.error != RX_OK) begin
+        fail($sformatf("frame %0d accepted as good, expected error %0d", id, expect_entry.error));
+      end
+      if (rx_frame.size() != expect_entry.payload_len) begin
+        fail($sformatf("frame %0d has %0d bytes, expected %0d", id, rx_frame.size(),
+                       expect_entry.payload_len));
+      end
+      rx_good++;
+    end else if (error == RX_ABORT && expect_entry.optional) begin
+      rx_cut++;
+    end else if (error != expect_entry.error) begin
+      fail($sformatf("frame %0d error %0d, expected %0d", id, error, expect_entry.error));
+    end
+    if (error == RX_OVERSIZE && rx_frame.size() > expect_entry.max_len) begin
+      fail($sformatf("oversized frame %0d wrote %0d bytes", id, rx_frame.size()));
+    end
+    // The closing word of a cut frame carries one byte of no value, and so
+    // does the only word of an errored frame that ended within 5 bytes.
+    if (error == RX_ABORT || (error != RX_OK && rx_frame.size() == 1)) begin
+      void'(rx_frame.pop_back());
+    end
+    begin
+      for (int i = 0; i < rx_frame.size(); i++) begin
+        if (i >= expect_entry.frame_bytes.size() || rx_frame[i] != expect_entry.frame_bytes[i]) begin
+          if (!(error != RX_OK && expect_entry.payload_len < 4)) begin
+            fail($sformatf("frame %0d byte %0d differs: error %0d, expected %0d, %0d of %0d bytes",
+                           id, i, error, expect_entry.error, rx_frame.size(),
+                           expect_entry.frame_bytes.size()));
+          end
+        end
+      end
+    end
+
+    // timestamp pairing
+    latency = int'(rx_frame_ts - expect_entry.sfd_cycle);
+    if (latency < RX_LAT_MIN || latency > RX_LAT_MAX) begin
+      fail($sformatf("frame %0d timestamp %0d cycles from its SFD", id, latency));
+    end
+    if (latency < rx_lat_min) rx_lat_min = latency;
+    if (latency > rx_lat_max) rx_lat_max = latency;
+  endtask
+
+  // ===========================================================================
+  // Transmit driver at the core side
+  // ===========================================================================
+  typedef struct {
+    bytes_t      payload;
+    bit          ts_request;
+    logic [7:0]  tag;
+    bit          optional;
+  } tx_expect_t;
+
+  tx_expect_t  tx_expect [int];
+  int          tx_order [2][$];
+  int          tx_next_id;
+  tx_word_t    tx_words [2][$];
+  int          tx_word_ids [2][$];
+  int          tx_write_percent;
+
+  task automatic tx_queue(int channel, int length, bit ts_request);
+    tx_expect_t expect_entry;
+    tx_word_t   word;
+    int         id;
+    id = tx_next_id++;
+    expect_entry.payload.delete();
+    for (int i = 0; i < length; i++) begin
+      expect_entry.payload.push_back(8'($urandom));
+    end
+    {expect_entry.payload[3], expect_entry.payload[2], expect_entry.payload[1],
+     expect_entry.payload[0]} = id;
+    expect_entry.payload[4]  = 8'(channel);
+    expect_entry.ts_request  = ts_request;
+    expect_entry.tag         = 8'(id);
+    expect_entry.optional    = loss_active;
+    tx_expect[id] = expect_entry;
+    tx_order[channel].push_back(id);
+    for (int offset = 0; offset < length; offset += 32) begin
+      word            = '0;
+      word.start      = (offset == 0);
+      word.last       = (offset + 32 >= length);
+      word.bytes      = word_bytes_t'((length - offset > 32) ? 32 : length - offset);
+      word.ts_request = word.start && ts_request;
+      word.ts_tag     = word.start ? 8'(id) : 8'h00;
+      for (int i = 0; i < int'(word.bytes); i++) begin
+        word.data[8*i +: 8] = expect_entry.payload[offset + i];
+      end
+      tx_words[channel].push_back(word);
+      tx_word_ids[channel].push_back(id);
+    end
+  endtask
+
+  // The free count may not yet include the write of the previous cycle, so
+  // that write is counted here as the buffer manager counts words in flight.
+  function automatic bit tx_room(int channel);
+    return int'(mac_bm_tx_free[channel]) > int'(edit_mac_valid[channel]);
+  endfunction
+
+  always @(posedge core_clk) begin
+    int channel;
+    if (core_rst_n && ($urandom_range(99) < tx_write_percent)) begin
+      channel = $urandom_range(1);
+      if (tx_words[channel].size() == 0 || !tx_room(channel)) begin
+        channel = 1 - channel;
+      end
+      edit_mac_valid <= '0;
+      if (tx_words[channel].size() != 0 && tx_room(channel)) begin
+        edit_mac_valid[channel] <= 1'b1;
+        edit_mac_word           <= tx_words[channel].pop_front();
+        if (loss_active) begin
+          tx_expect[tx_word_ids[channel][0]].optional = 1'b1;
+        end
+        void'(tx_word_ids[channel].pop_front());
+      end
+    end else begin
+      edit_mac_valid <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Transmit monitor at XGMII
+  // ===========================================================================
+  typedef struct {
+    logic [7:0] tag;
+    longint     start_cycle;
+    bit         optional;
+  } tx_stamp_expect_t;
+
+  bytes_t           tx_frame;
+  bit               tx_in_frame;
+  int               tx_preamble_count;
+  longint           tx_byte_position;
+  longint           tx_end_position;
+  longint           tx_start_cycle;
+  bit               tx_after_end;
+  bit               tx_after_error;
+  int               tx_good;
+  int               tx_aborted;
+  int               tx_skipped;
+  int               tx_gap_min;
+  bit               tx_gap_measure;
+  int               tx_gap_count;
+  longint           tx_gap_sum;
+  int               tx_gap_max;
+  int               tx_lane_starts [2];
+  tx_stamp_expect_t tx_stamp_expect [$];
+  int               tx_stamps;
+  int               tx_lat_min;
+  int               tx_lat_max;
+
+  task automatic tx_frame_done();
+    int         id;
+    int         channel;
+    tx_expect_t expect_entry;
+    logic [31:0] fcs;
+    bytes_t     payload;
+    if (tx_frame.size() < 8) begin
+      fail("transmitted frame shorter than its FCS");
+    end
+    payload = tx_frame[0 : tx_frame.size() - 5];
+    fcs = {tx_frame[tx_frame.size() - 1], tx_frame[tx_frame.size() - 2],
+           tx_frame[tx_frame.size() - 3], tx_frame[tx_frame.size() - 4]};
+    if (fcs != ref_fcs(payload, payload.size())) begin
+      fail("transmitted FCS wrong");
+    end
+    id      = frame_id(payload);
+    channel = int'(payload[4]);
+    if (channel > 1) begin
+      fail("transmitted frame with an unknown channel");
+    end
+    forever begin
+      if (tx_order[channel].size() == 0) begin
+        fail($sformatf("phantom transmit frame %0d", id));
+      end
+      if (tx_order[channel][0] == id || !tx_expect[tx_order[channel][0]].optional) begin
+        break;
+      end
+      tx_skip(channel);
+    end
+    if (tx_order[channel][0] != id) begin
+      fail($sformatf("transmit frame %0d out of order, expected %0d", id, tx_order[channel][0]));
+    end
+    void'(tx_order[channel].pop_front());
+    expect_entry = tx_expect[id];
+    tx_expect.delete(id);
+    if (payload.size() != expect_entry.payload.size()) begin
+      fail($sformatf("transmit frame %0d has %0d bytes, expected %0d", id, payload.size(),
+                     expect_entry.payload.size()));
+    end
+    foreach (payload[i]) begin
+      if (payload[i] != expect_entry.payload[i]) begin
+        fail($sformatf("transmit frame %0d byte %0d differs", id, i));
+      end
+    end
+    if (trace_on) begin
+      $display("[%0d] frame %0d channel %0d tag %0d stamp %0d optional %0d start %0d", cycle, id,
+               channel, expect_entry.tag, expect_entry.ts_request, expect_entry.optional,
+               tx_start_cycle);
+    end
+    if (expect_entry.ts_request) begin
+      tx_stamp_expect.push_back('{tag: expect_entry.tag, start_cycle: tx_start_cycle,
+                                  optional: expect_entry.optional});
+      tx_stamp_match();
+    end
+    tx_good++;
+  endtask
+
+  // The line is sampled at the rising edge, before the MAC updates it.
+  always @(posedge xgmii_clk) begin
+    logic [7:0] value;
+    logic       control;
+    if (!xgmii_rst_n || cycle < 10) begin
+      tx_in_frame  = 1'b0;
+      tx_after_end = 1'b0;
+    end else for (int lane = 0; lane < 8; lane++) begin
+      value   = xgmii_txd[8*lane +: 8];
+      control = xgmii_txc[lane];
+      if (!tx_in_frame) begin
+        if (control && value == 8'hFB) begin
+          if (lane != 0 && lane != 4) begin
+            fail("start outside lanes 0 and 4");
+          end
+          tx_lane_starts[lane / 4]++;
+          if (tx_after_end) begin
+            int gap;
+            gap = int'(tx_byte_position - tx_end_position);
+            if (gap < tx_gap_min) tx_gap_min = gap;
+            if (gap < 9) begin
+              fail($sformatf("inter-packet gap of %0d bytes", gap));
+            end
+            if (tx_gap_measure) begin
+              tx_gap_count++;
+              tx_gap_sum += longint'(gap);
+              if (gap > tx_gap_max) tx_gap_max = gap;
+            end
+          end
+          tx_in_frame       = 1'b1;
+          tx_preamble_count = 0;
+          tx_start_cycle    = cycle;
+          tx_frame.delete();
+        end else if (tx_after_error && control && value == 8'hFD) begin
+          tx_after_error = 1'b0;
+        end else if (!(control && value == 8'h07)) begin
+          fail($sformatf("unexpected character %h outside a frame", value));
+        end else begin
+          tx_after_error = 1'b0;
+        end
+      end else if (tx_preamble_count < 7) begin
+        if (control || value != ((tx_preamble_count == 6) ? 8'hD5 : 8'h55)) begin
+          fail("bad preamble or SFD");
+        end
+        tx_preamble_count++;
+      end else if (!control) begin
+        tx_frame.push_back(value);
+      end else if (value == 8'hFD) begin
+        tx_in_frame     = 1'b0;
+        tx_after_end    = 1'b1;
+        tx_end_position = tx_byte_position;
+        tx_frame_done();
+      end else if (value == 8'hFE) begin
+        tx_note_cut();
+        tx_in_frame     = 1'b0;
+        tx_after_end    = 1'b0;
+        tx_after_error  = 1'b1;
+        tx_aborted++;
+        if (tx_stamp_expect.size() != 0 && tx_stamp_expect[$].start_cycle == tx_start_cycle) begin
+          tx_stamp_expect[$].optional = 1'b1;
+        end
+      end else begin
+        fail($sformatf("control character %h inside a frame", value));
+      end
+      tx_byte_position++;
+    end
+  end
+
+  // a port reset cuts the line
+  always @(negedge xgmii_rst_n) begin
+    if (tx_in_frame) begin
+      tx_note_cut();
+    end
+    tx_in_frame  = 1'b0;
+    tx_after_end = 1'b0;
+  end
+
+  // A frame cut on the line by a reset may still have been stamped at its
+  // start. Its tag is known when its first bytes were seen, and otherwise it
+  // may be any pending frame of a loss window. A frame that never reached
+  // the line must never be stamped.
+  int tx_cut_stamps;
+  int tx_cut_tags [int];
+  int tx_cut_unknown;
+
+  function automatic void tx_skip(int channel);
+    int id;
+    id = tx_order[channel].pop_front();
+    tx_skipped++;
+    tx_expect.delete(id);
+    tx_stamp_match();
+  endfunction
+
+  function automatic bit cut_frame_stamp(logic [7:0] tag);
+    if (tx_stamp_expect.size() != 0 && tx_stamp_expect[0].tag == tag) begin
+      return 1'b0;
+    end
+    if (tx_cut_tags.exists(int'(tag))) begin
+      tx_cut_tags.delete(int'(tag));
+      return 1'b1;
+    end
+    if (tx_cut_unknown > 0) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        foreach (tx_order[ch][i]) begin
+          if (tx_expect[tx_order[ch][i]].tag == tag && tx_expect[tx_order[ch][i]].optional &&
+              tx_expect[tx_order[ch][i]].ts_request) begin
+            tx_cut_unknown--;
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void tx_note_cut();
+    int id;
+    if (tx_preamble_count == 7 && tx_frame.size() >= 5) begin
+      id = frame_id(tx_frame);
+      if (tx_expect.exists(id) && tx_expect[id].ts_request) begin
+        tx_cut_tags[int'(tx_expect[id].tag)] = 1;
+      end
+    end else begin
+      tx_cut_unknown++;
+    end
+  endfunction
+
+  // Stamps and finished frames meet in order. A stamp may come before its
+  // frame has left the line.
+  typedef struct {
+    logic [7:0] tag;
+    longint     time_ns;
+  } tx_stamp_got_t;
+
+  tx_stamp_got_t tx_stamp_got [$];
+
+  function automatic void tx_stamp_match();
+    int latency;
+    while (tx_stamp_got.size() > 0) begin
+      if (tx_stamp_expect.size() > 0 && tx_stamp_expect[0].tag == tx_stamp_got[0].tag) begin
+        latency = int'(tx_stamp_got[0].time_ns - tx_stamp_expect[0].start_cycle);
+        if (latency < TX_LAT_MIN || latency > TX_LAT_MAX) begin
+          fail($sformatf("transmit timestamp %0d cycles from the start", latency));
+        end
+        if (latency < tx_lat_min) tx_lat_min = latency;
+        if (latency > tx_lat_max) tx_lat_max = latency;
+        void'(tx_stamp_expect.pop_front());
+        void'(tx_stamp_got.pop_front());
+        tx_stamps++;
+      end else if (cut_frame_stamp(tx_stamp_got[0].tag)) begin
+        void'(tx_stamp_got.pop_front());
+        tx_cut_stamps++;
+      end else if (tx_stamp_expect.size() > 0 && tx_stamp_expect[0].optional) begin
+        void'(tx_stamp_expect.pop_front());
+      end else if (tx_stamp_expect.size() == 0) begin
+        break;
+      end else begin
+        fail($sformatf("transmit timestamp tag %0d, expected %0d", tx_stamp_got[0].tag,
+                       tx_stamp_expect[0].tag));
+      end
+    end
+  endfunction
+
+  always @(posedge core_clk) begin
+    mgmt_mac_tx_ts_ready <= 1'($urandom_range(1));
+    if (core_rst_n && mac_mgmt_tx_ts.valid && mgmt_mac_tx_ts_ready) begin
+      if (mac_mgmt_tx_ts.port != port_t'(PORT)) begin
+        fail("transmit timestamp with the wrong port");
+      end
+      if (trace_on) begin
+        $display("[%0d] stamp tag %0d time %0d loss %0d expect %0d", cycle, mac_mgmt_tx_ts.tag,
+                 mac_mgmt_tx_ts.timestamp.ns, loss_active,
+                 (tx_stamp_expect.size() != 0) ? int'(tx_stamp_expect[0].tag) : -1);
+      end
+      tx_stamp_got.push_back('{tag: mac_mgmt_tx_ts.tag,
+                               time_ns: longint'(mac_mgmt_tx_ts.timestamp.ns)});
+      tx_stamp_match();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loss windows
+  // ---------------------------------------------------------------------------
+  // Frames that overlap a reset or a full-FIFO stretch may be lost or cut.
+  // Every other frame must arrive whole and in order.
+  task automatic loss_begin();
+    loss_active = 1'b1;
+    loss_epoch++;
+    foreach (rx_order[i]) begin
+      rx_expect[rx_order[i]].optional = 1'b1;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      foreach (tx_order[ch][i]) begin
+        tx_expect[tx_order[ch][i]].optional = 1'b1;
+      end
+    end
+    foreach (tx_stamp_expect[i]) begin
+      tx_stamp_expect[i].optional = 1'b1;
+    end
+  endtask
+
+  task automatic loss_end();
+    loss_active = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+  task automatic reg_access(bit write, logic [REG_AW-1:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    mgmt_mac_req.valid <= 1'b1;
+    mgmt_mac_req.write <= write;
+    mgmt_mac_req.addr  <= addr;
+    mgmt_mac_req.wdata <= wdata;
+    do begin
+      @(posedge core_clk);
+    end while (!mac_mgmt_rsp.ready);
+    rdata = mac_mgmt_rsp.rdata;
+    error = mac_mgmt_rsp.error;
+    mgmt_mac_req.valid <= 1'b0;
+    @(posedge core_clk);
+  endtask
+
+  task automatic reg_write(logic [REG_AW-1:0] addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    if (error) begin
+      fail($sformatf("register write to %h refused", addr));
+    end
+  endtask
+
+  task automatic reg_expect(logic [REG_AW-1:0] addr, logic [31:0] expected);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    if (error || rdata != expected) begin
+      fail($sformatf("register %h reads %h error %0d, expected %h", addr, rdata, error, expected));
+    end
+  endtask
+
+  task automatic reg_read(logic [REG_AW-1:0] addr, output logic [31:0] rdata);
+    logic error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    if (error) begin
+      fail($sformatf("register read of %h refused", addr));
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+  function automatic bytes_t make_payload(int length);
+    bytes_t payload;
+    for (int i = 0; i < length; i++) begin
+      payload.push_back(8'($urandom));
+    end
+    if (length >= 4) begin
+      {payload[3], payload[2], payload[1], payload[0]} = rx_next_id;
+    end
+    return payload;
+  endfunction
+
+  task automatic rx_send_good(int total, int gap);
+    rx_send(make_payload(total - 4), 0, 4 * $urandom_range(1), gap, 0);
+  endtask
+
+  task automatic wait_core(int cycles);
+    repeat (cycles) @(posedge core_clk);
+  endtask
+
+  task automatic wait_rx_drained();
+    int guard;
+    guard = 0;
+    while (rx_lanes.size() > 0) begin
+      @(posedge core_clk);
+    end
+    while (rx_order.size() > 0) begin
+      @(posedge core_clk);
+      guard++;
+      if (guard > 200_000) begin
+        fail($sformatf("%0d receive frames never arrived, first id %0d", rx_order.size(),
+                       rx_order[0]));
+      end
+      if (rx_order.size() > 0 && rx_expect[rx_order[0]].optional && rx_lanes.size() == 0 &&
+          guard > 5000) begin
+        rx_skipped++;
+        rx_expect.delete(rx_order[0]);
+        void'(rx_order.pop_front());
+      end
+    end
+  endtask
+
+  task automatic wait_tx_drained();
+    int guard;
+    guard = 0;
+    while (tx_order[0].size() + tx_order[1].size() > 0) begin
+      @(posedge core_clk);
+      guard++;
+      if (guard > 400_000) begin
+        fail($sformatf("%0d and %0d transmit frames never left", tx_order[0].size(),
+                       tx_order[1].size()));
+      end
+      if (guard > 20_000 && tx_words[0].size() + tx_words[1].size() == 0) begin
+        for (int ch = 0; ch < 2; ch++) begin
+          if (tx_order[ch].size() > 0 && tx_expect[tx_order[ch][0]].optional) begin
+            tx_skip(ch);
+          end
+        end
+      end
+    end
+    // every stamp still to come has arrived by now
+    wait_core(200);
+    tx_stamp_match();
+    tx_cut_tags.delete();
+    tx_cut_unknown = 0;
+  endtask
+
+  task automatic tx_random(int frames, int max_length);
+    for (int i = 0; i < frames; i++) begin
+      tx_queue($urandom_range(1), $urandom_range(max_length, 60), ($urandom_range(3) == 0));
+    end
+  endtask
+
+  task automatic core_reset_pulse(int cycles);
+    core_rst_n = 1'b0;
+    wait_core(cycles);
+    @(posedge core_clk);
+    #1;
+    core_rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    logic [31:0] value;
+    int          pulses_before;
+    int          skipped_before;
+    int          cut_before;
+    int          drops_before;
+    int          length_step;
+
+    void'($urandom(SEED));
+    // +short steps through the lengths for debugging only
+    length_step = $test$plusargs("short") ? 97 : 1;
+    // Resets start high so that their first fall is an edge. Assertions wait
+    // for the first reset to reach every flop, because a derived reset that
+    // powers up low gives no edge and takes hold only at the first clock.
+    $assertoff;
+    cycle                = 0;
+    core_rst_n           = 1'b1;
+    xgmii_rst_n          = 1'b1;
+    xgmii_rxd            = {8{8'h07}};
+    xgmii_rxc            = '1;
+    fwd_mac_ready        = '0;
+    edit_mac_valid       = '0;
+    edit_mac_word        = '0;
+    mgmt_mac_req         = '0;
+    mgmt_mac_tx_ts_ready = 1'b0;
+    rx_ready_percent     = 100;
+    tx_write_percent     = 80;
+    rx_max_len           = MAX_FRAME_BYTES;
+    rx_lat_min           = 1 << 30;
+    tx_lat_min           = 1 << 30;
+    tx_gap_min           = 1 << 30;
+    rx_position          = 0;
+    #1;
+    core_rst_n  = 1'b0;
+    xgmii_rst_n = 1'b0;
+
+    #20000;
+    $asserton;
+    xgmii_rst_n = 1'b1;
+    #10000;
+    @(posedge core_clk);
+    #1;
+    core_rst_n = 1'b1;
+    wait_core(40);
+
+    // -------------------------------------------------------------------------
+    // Registers after reset
+    // -------------------------------------------------------------------------
+    reg_expect(ADDR_CONTROL, 32'h3);
+    reg_expect(ADDR_MAX_FRAME, 32'd9216);
+    reg_expect(ADDR_TX_THRESHOLD, 32'd4);
+    reg_expect(ADDR_STATUS, 32'h0);
+    begin
+      logic error;
+      reg_access(1'b0, 16'h0100, '0, value, error);
+      if (!error) begin
+        fail("unmapped register answered without error");
+      end
+    end
+    $display("case registers: done");
+
+    // -------------------------------------------------------------------------
+    // Every length, both directions
+    // -------------------------------------------------------------------------
+    // Receive lengths run from 64 to 9,216 bytes with random gaps of 5 to 12
+    // bytes, while random transmit traffic runs on both channels.
+    fork
+      begin
+        for (int total = MIN_FRAME_BYTES; total <= MAX_FRAME_BYTES; total += length_step) begin
+          if (total == 4700) begin
+            xgmii_half_ps = XGMII_HALF_PS * (1.0 - PPM_OFFSET * 1.0e-6);
+          end
+          rx_send_good(total, $urandom_range(12, 5));
+          while (rx_lanes.size() > 20000) begin
+            @(posedge xgmii_clk);
+          end
+        end
+      end
+      begin
+        for (int i = 0; i < 1500 / length_step; i++) begin
+          tx_queue($urandom_range(1), $urandom_range(1200, 60), ($urandom_range(3) == 0));
+          while (tx_words[0].size() + tx_words[1].size() > 64) begin
+            @(posedge core_clk);
+          end
+        end
+      end
+    join
+    wait_rx_drained();
+    wait_tx_drained();
+    xgmii_half_ps = XGMII_HALF_PS;
+    $display("case every_length: %0d receive frames good, %0d transmit frames", rx_good, tx_good);
+
+    // -------------------------------------------------------------------------
+    // Receive errors
+    // -------------------------------------------------------------------------
+    for (int i = 0; i < 60; i++) begin
+      rx_send(make_payload($urandom_range(1500, 60)), 1, 4 * $urandom_range(1), 12, 0);
+    end
+    for (int total = 5; total < MIN_FRAME_BYTES; total++) begin
+      rx_send(make_payload(total - 4), 0, 4 * $urandom_range(1), $urandom_range(12, 5), 0);
+      rx_send(make_payload(total - 4), 1, 4 * $urandom_range(1), $urandom_range(12, 5), 0);
+    end
+    for (int total = MAX_FRAME_BYTES + 1; total < MAX_FRAME_BYTES + 40; total++) begin
+      rx_send(make_payload(total - 4), 0, 4 * $urandom_range(1), 12, 0);
+    end
+    rx_send(make_payload(16000), 0, 0, 12, 0);
+    for (int i = 0; i < 80; i++) begin
+      int length;
+      length = $urandom_range(1000, 60);
+      rx_send(make_payload(length), 2, 4 * $urandom_range(1), 12, $urandom_range(length, 4));
+    end
+    for (int i = 0; i < 40; i++) begin
+      int length;
+      length = $urandom_range(400, 60);
+      rx_send(make_payload(length), 3, 4 * $urandom_range(1), 12, $urandom_range(length, 4));
+      rx_send(make_payload($urandom_range(400, 60)), 0, -1, 0, 0);
+    end
+    for (int i = 0; i < 50; i++) begin
+      rx_send_good($urandom_range(200, 64), 12);
+    end
+    wait_rx_drained();
+    $display("case rx_errors: done");
+
+    // -------------------------------------------------------------------------
+    // Minimum gaps and lane changes
+    // -------------------------------------------------------------------------
+    for (int i = 0; i < 400; i++) begin
+      rx_send(make_payload($urandom_range(80, 60)), 0, 4 * $urandom_range(1), 5, 0);
+    end
+    wait_rx_drained();
+    $display("case rx_min_gap: done");
+
+    // -------------------------------------------------------------------------
+    // Maximum length register
+    // -------------------------------------------------------------------------
+    reg_write(ADDR_CONTROL, 32'h2);
+    reg_write(ADDR_MAX_FRAME, 32'd1518);
+    reg_write(ADDR_CONTROL, 32'h3);
+    reg_expect(ADDR_MAX_FRAME, 32'd1518);
+    wait_core(20);
+    rx_max_len = 1518;
+    for (int total = 1510; total < 1530; total++) begin
+      rx_send_good(total, 12);
+    end
+    wait_rx_drained();
+    reg_write(ADDR_CONTROL, 32'h2);
+    reg_write(ADDR_MAX_FRAME, 32'd9216);
+    reg_write(ADDR_CONTROL, 32'h3);
+    wait_core(20);
+    rx_max_len = MAX_FRAME_BYTES;
+    $display("case max_length_register: done");
+
+    // -------------------------------------------------------------------------
+    // Receive FIFO full
+    // -------------------------------------------------------------------------
+    // Forwarding stalls for long stretches. Frames may be refused or cut, each
+    // one counted by one overflow pulse, and no cut frame may look good.
+    pulses_before  = rx_overflow_pulses;
+    skipped_before = rx_skipped;
+    cut_before     = rx_cut;
+    loss_begin();
+    fork
+      begin
+        for (int i = 0; i < 300; i++) begin
+          rx_send_good($urandom_range(2000, 64), $urandom_range(12, 5));
+        end
+      end
+      begin
+        repeat (30) begin
+          rx_ready_percent = 0;
+          wait_core($urandom_range(3000, 200));
+          rx_ready_percent = $urandom_range(100, 5);
+          wait_core($urandom_range(3000, 200));
+        end
+      end
+    join
+    rx_ready_percent = 100;
+    wait_rx_drained();
+    loss_end();
+    wait_core(50);
+    if (rx_overflow_pulses - pulses_before != (rx_skipped - skipped_before) + (rx_cut - cut_before)) begin
+      fail($sformatf("overflow pulses %0d, frames refused %0d and cut %0d",
+                     rx_overflow_pulses - pulses_before, rx_skipped - skipped_before,
+                     rx_cut - cut_before));
+    end
+    if (rx_skipped - skipped_before == 0 || rx_cut - cut_before == 0) begin
+      fail("FIFO full case neither refused nor cut a frame");
+    end
+    $display("case rx_fifo_full: %0d refused, %0d cut, %0d pulses", rx_skipped - skipped_before,
+             rx_cut - cut_before, rx_overflow_pulses - pulses_before);
+
+    // -------------------------------------------------------------------------
+    // Transmit gap at full load
+    // -------------------------------------------------------------------------
+    tx_write_percent = 100;
+    tx_random(40, 300);
+    wait_core(400);
+    tx_gap_measure = 1'b1;
+    tx_random(300, 300);
+    while (tx_words[0].size() + tx_words[1].size() > 0) begin
+      @(posedge core_clk);
+    end
+    tx_gap_measure = 1'b0;
+    wait_tx_drained();
+    if (tx_gap_count < 250 ||
+        tx_gap_sum > 64'(12 * tx_gap_count + 3) || tx_gap_sum < 64'(12 * tx_gap_count - 3)) begin
+      fail($sformatf("%0d gaps sum to %0d bytes", tx_gap_count, tx_gap_sum));
+    end
+    if (tx_gap_max > 15) begin
+      fail($sformatf("gap of %0d bytes at full load", tx_gap_max));
+    end
+    $display("case tx_gap: %0d gaps, average %0d/%0d bytes, minimum %0d", tx_gap_count,
+             tx_gap_sum, tx_gap_count, tx_gap_min);
+
+    // -------------------------------------------------------------------------
+    // Transmit start threshold
+    // -------------------------------------------------------------------------
+    reg_write(ADDR_CONTROL, 32'h1);
+    reg_write(ADDR_TX_THRESHOLD, 32'd12);
+    reg_write(ADDR_CONTROL, 32'h3);
+    tx_write_percent = 30;
+    tx_random(40, 2000);
+    wait_tx_drained();
+    reg_write(ADDR_CONTROL, 32'h1);
+    reg_write(ADDR_TX_THRESHOLD, 32'd4);
+    reg_write(ADDR_CONTROL, 32'h3);
+    tx_write_percent = 80;
+    $display("case tx_threshold: done");
+
+    // -------------------------------------------------------------------------
+    // Port reset alone, mid-frame in both directions
+    // -------------------------------------------------------------------------
+    for (int round = 0; round < 6; round++) begin
+      rx_ready_percent = 90;
+      fork
+        begin
+          for (int i = 0; i < 30; i++) begin
+            rx_send_good($urandom_range(3000, 64), $urandom_range(12, 5));
+          end
+        end
+        begin
+          tx_random(30, 3000);
+        end
+        begin
+          wait_core($urandom_range(9000, 2000));
+          loss_begin();
+          if (trace_on) $display("[%0d] port reset", cycle);
+          xgmii_rst_n = 1'b0;
+          wait_core($urandom_range(100, 3));
+          xgmii_rst_n = 1'b1;
+          wait_core(300);
+          loss_end();
+          reg_expect(ADDR_STATUS, 32'h0);
+        end
+      join
+      wait_rx_drained();
+      wait_tx_drained();
+    end
+    rx_ready_percent = 100;
+    $display("case port_reset: %0d receive frames cut, %0d skipped, %0d transmit frames skipped",
+             rx_cut, rx_skipped, tx_skipped);
+
+    // -------------------------------------------------------------------------
+    // Core reset alone, mid-frame in both directions
+    // -------------------------------------------------------------------------
+    for (int round = 0; round < 6; round++) begin
+      if (trace_on) $display("[%0d] core reset round %0d", cycle, round);
+      reg_read(ADDR_RX_PORT_DROPS, value);
+      drops_before = int'(value);
+      fork
+        begin
+          for (int i = 0; i < 120; i++) begin
+            rx_send_good($urandom_range(300, 64), 12);
+          end
+        end
+        begin
+          tx_random(30, 6000);
+        end
+      join_none
+      wait_core($urandom_range(6000, 3000));
+      loss_begin();
+      for (int ch = 0; ch < 2; ch++) begin
+        tx_words[ch].delete();
+        tx_word_ids[ch].delete();
+        foreach (tx_order[ch][i]) begin
+          tx_expect[tx_order[ch][i]].optional = 1'b1;
+        end
+      end
+      core_reset_pulse(1500);
+      if (trace_on) $display("[%0d] core reset done", cycle);
+      reg_expect(ADDR_MAX_FRAME, 32'd9216);
+      wait_core(300);
+      loss_end();
+      wait fork;
+      if (trace_on) $display("[%0d] core reset senders done", cycle);
+      wait_rx_drained();
+      if (trace_on) $display("[%0d] core reset receive drained", cycle);
+      wait_tx_drained();
+      if (trace_on) $display("[%0d] core reset transmit drained", cycle);
+      reg_read(ADDR_RX_PORT_DROPS, value);
+      if (trace_on) $display("[%0d] core reset drops %0d", cycle, value);
+      if (int'(value) - drops_before < 2) begin
+        fail($sformatf("only %0d frames counted as dropped during the core reset",
+                       int'(value) - drops_before));
+      end
+    end
+    if (tx_aborted == 0) begin
+      fail("no transmit frame ended with an error character");
+    end
+    $display("case core_reset: %0d transmit frames ended with an error character", tx_aborted);
+
+    // -------------------------------------------------------------------------
+    // Clean traffic after the resets
+    // -------------------------------------------------------------------------
+    fork
+      for (int i = 0; i < 200; i++) begin
+        rx_send_good($urandom_range(1600, 64), $urandom_range(12, 5));
+      end
+      tx_random(200, 1600);
+    join
+    wait_rx_drained();
+    wait_tx_drained();
+    if (u_dut.u_rx_core.ts_level != 0) begin
+      fail("receive timestamps left without frames");
+    end
+    foreach (tx_stamp_expect[i]) begin
+      if (!tx_stamp_expect[i].optional) begin
+        fail($sformatf("transmit timestamp for tag %0d missing", tx_stamp_expect[i].tag));
+      end
+    end
+    if (tx_stamp_got.size() != 0) begin
+      fail($sformatf("%0d transmit timestamps without a frame", tx_stamp_got.size()));
+    end
+    $display("receive: %0d frames, %0d good, latency %0d to %0d cycles, starts lane 0/4 %0d/%0d",
+             rx_received, rx_good, rx_lat_min, rx_lat_max, rx_lane_starts[0], rx_lane_starts[1]);
+    $display("transmit: %0d frames, %0d stamps, latency %0d to %0d, starts lane 0/4 %0d/%0d",
+             tx_good, tx_stamps, tx_lat_min, tx_lat_max, tx_lane_starts[0], tx_lane_starts[1]);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

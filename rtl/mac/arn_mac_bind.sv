@@ -1,0 +1,58 @@
+// =============================================================================
+// arn_mac_bind.sv : checker binds for the port MAC
+// =============================================================================
+
+bind arn_mac_rx_gearbox arn_mac_rx_checker u_rx_checker (
+  .xgmii_clk            (xgmii_clk),
+  .joint_rst_n          (joint_rst_n),
+  .decode_gearbox_valid (decode_gearbox_valid),
+  .decode_gearbox_bytes (decode_gearbox_bytes),
+  .decode_gearbox_last  (decode_gearbox_last),
+  .word_valid_q         (word_valid_q),
+  .word_start_q         (word_start_q),
+  .cut_pending_q        (cut_pending_q),
+  .fifo_wr_valid        (fifo_wr_valid),
+  .fifo_wr_ready        (fifo_wr_ready),
+  .fifo_wr_last         (fifo_wr_data.last),
+  .fifo_wr_bytes        (fifo_wr_data.bytes)
+);
+
+bind arn_mac_rx_core arn_mac_rx_core_checker u_rx_core_checker (
+  .core_clk        (core_clk),
+  .core_rst_n      (core_rst_n),
+  .joint_rst_n     (joint_rst_n),
+  .joint_active_q  (joint_active_q),
+  .ts_push         (ts_push),
+  .ts_push_ready   (ts_push_ready),
+  .ts_valid        (ts_valid),
+  .open_q          (open_q),
+  .abort_pending_q (abort_pending_q),
+  .mac_fwd_valid   (mac_fwd_valid),
+  .mac_fwd_word    (mac_fwd_word),
+  .fwd_mac_ready   (fwd_mac_ready)
+);
+
+bind arn_mac_tx_core arn_mac_tx_core_checker u_tx_core_checker (
+  .core_clk       (core_clk),
+  .joint_rst_n    (joint_rst_n),
+  .fifo_wr_valid  (fifo_wr_valid),
+  .fifo_wr_ready  (fifo_wr_ready),
+  .tag_push       (tag_push),
+  .tag_push_ready (tag_push_ready),
+  .tag_valid      (tag_valid),
+  .stamp_edge     (stamp_edge),
+  .stamp_valid    (stamp_valid),
+  .held_q         (held_q)
+);
+
+bind arn_mac_tx arn_mac_tx_checker u_tx_checker (
+  .xgmii_clk    (xgmii_clk),
+  .port_rst_n   (port_rst_n),
+  .underrun     (underrun),
+  .slice_kind_q (slice_kind_q),
+  .slice_swap_q (slice_swap_q),
+  .upper_data_q (upper_data_q),
+  .upper_ctrl_q (upper_ctrl_q),
+  .xgmii_txd    (xgmii_txd),
+  .xgmii_txc    (xgmii_txc)
+);

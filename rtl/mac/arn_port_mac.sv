@@ -1,0 +1,368 @@
+// =============================================================================
+// arn_port_mac.sv : port MAC, express path
+// =============================================================================
+
+module arn_port_mac
+  import arn_pkg::*;
+#(
+  parameter int PORT = 0
+) (
+  input  logic                 xgmii_clk,
+  input  logic                 xgmii_rst_n,
+  input  logic                 core_clk,
+  input  logic                 core_rst_n,
+
+  input  logic [63:0]          xgmii_rxd,
+  input  logic [ 7:0]          xgmii_rxc,
+  output logic [63:0]          xgmii_txd,
+  output logic [ 7:0]          xgmii_txc,
+
+  output logic       [1:0]     mac_fwd_valid,
+  output chan_word_t [1:0]     mac_fwd_word,
+  output timestamp_t [1:0]     mac_fwd_ts,
+  // The preemptable receive channel never presents a word in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic       [1:0]     fwd_mac_ready,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input  logic       [1:0]     edit_mac_valid,
+  input  tx_word_t             edit_mac_word,
+  output logic       [1:0][5:0] mac_bm_tx_free,
+
+  input  timestamp_t           tb_mac_rx_time,
+  input  timestamp_t           tb_mac_tx_time,
+  output tx_ts_t               mac_mgmt_tx_ts,
+  input  logic                 mgmt_mac_tx_ts_ready,
+  output logic                 mac_mgmt_rx_overflow,
+
+  input  reg_req_t             mgmt_mac_req,
+  output reg_rsp_t             mac_mgmt_rsp
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int RX_FIFO_DEPTH = 16;
+  localparam int RX_CW         = $clog2(RX_FIFO_DEPTH) + 1;
+  localparam int RX_START_ROOM = 4;
+  localparam int RX_TS_DEPTH   = RX_FIFO_DEPTH + 4;
+  localparam int TX_CW         = $clog2(TX_FIFO_DEPTH) + 1;
+  localparam int TX_TAG_DEPTH  = TX_FIFO_DEPTH / 2 + 4;
+  localparam int TX_STAMPS     = 4;
+  localparam int FRAME_W       = 6;
+  localparam int THRESHOLD_W   = 5;
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // Each FIFO's joint reset also resets the toggles, counters and timestamp
+  // FIFOs that must stay in step with it, on both sides of the crossing.
+  logic       xgmii_rst_sync_n;
+  logic       rx_wr_in_reset;
+  logic       rx_rd_in_reset;
+  logic       rx_port_joint_rst_n;
+  logic       rx_core_joint_rst_n;
+  logic [1:0] tx_wr_in_reset;
+  logic [1:0] tx_rd_in_reset;
+  logic [1:0] tx_port_joint_rst_n;
+  logic [1:0] tx_core_joint_rst_n;
+
+  arn_reset_sync u_xgmii_reset_sync (
+    .clk       (xgmii_clk),
+    .rst_in_n  (xgmii_rst_n),
+    .rst_out_n (xgmii_rst_sync_n)
+  );
+
+  arn_reset_sync u_rx_port_joint_reset (
+    .clk       (xgmii_clk),
+    .rst_in_n  (xgmii_rst_sync_n && !rx_wr_in_reset),
+    .rst_out_n (rx_port_joint_rst_n)
+  );
+
+  arn_reset_sync u_rx_core_joint_reset (
+    .clk       (core_clk),
+    .rst_in_n  (core_rst_n && !rx_rd_in_reset),
+    .rst_out_n (rx_core_joint_rst_n)
+  );
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_tx_reset
+    arn_reset_sync u_tx_port_joint_reset (
+      .clk       (xgmii_clk),
+      .rst_in_n  (xgmii_rst_sync_n && !tx_rd_in_reset[ch]),
+      .rst_out_n (tx_port_joint_rst_n[ch])
+    );
+
+    arn_reset_sync u_tx_core_joint_reset (
+      .clk       (core_clk),
+      .rst_in_n  (core_rst_n && !tx_wr_in_reset[ch]),
+      .rst_out_n (tx_core_joint_rst_n[ch])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  logic                   core_rx_enable;
+  logic                   core_tx_enable;
+  frame_len_t             core_max_len;
+  logic [THRESHOLD_W-1:0] core_tx_threshold;
+  logic                   cfg_rx_enable;
+  logic                   cfg_tx_enable;
+  frame_len_t             cfg_max_len;
+  logic [THRESHOLD_W-1:0] cfg_tx_threshold;
+  logic                   rx_joint_active;
+  logic [1:0]             tx_joint_active;
+  logic [15:0]            decode_core_port_drops_gray;
+  logic [15:0]            stamp_lost;
+
+  arn_mac_regs #(
+    .THRESHOLD_W (THRESHOLD_W)
+  ) u_regs (
+    .core_clk                    (core_clk),
+    .core_rst_n                  (core_rst_n),
+    .mgmt_mac_req                (mgmt_mac_req),
+    .mac_mgmt_rsp                (mac_mgmt_rsp),
+    .core_rx_enable              (core_rx_enable),
+    .core_tx_enable              (core_tx_enable),
+    .core_max_len                (core_max_len),
+    .core_tx_threshold           (core_tx_threshold),
+    .rx_joint_active             (rx_joint_active),
+    .tx_joint_active             (tx_joint_active),
+    .decode_core_port_drops_gray (decode_core_port_drops_gray),
+    .stamp_lost                  (stamp_lost)
+  );
+
+  arn_mac_cfg_sync #(
+    .THRESHOLD_W (THRESHOLD_W)
+  ) u_cfg_sync (
+    .xgmii_clk         (xgmii_clk),
+    .port_rst_n        (xgmii_rst_sync_n),
+    .core_rx_enable    (core_rx_enable),
+    .core_tx_enable    (core_tx_enable),
+    .core_max_len      (core_max_len),
+    .core_tx_threshold (core_tx_threshold),
+    .cfg_rx_enable     (cfg_rx_enable),
+    .cfg_tx_enable     (cfg_tx_enable),
+    .cfg_max_len       (cfg_max_len),
+    .cfg_tx_threshold  (cfg_tx_threshold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive, port domain
+  // ---------------------------------------------------------------------------
+  logic             decode_gearbox_valid;
+  logic [63:0]      decode_gearbox_data;
+  logic [ 3:0]      decode_gearbox_bytes;
+  logic             decode_gearbox_first;
+  logic             decode_gearbox_last;
+  rx_error_t        decode_gearbox_error;
+  logic             decode_core_start_toggle;
+  logic             decode_core_drop_toggle;
+  logic             gearbox_core_cut_toggle;
+  logic             writer_room;
+  logic             rx_fifo_wr_valid;
+  logic             rx_fifo_wr_ready;
+  chan_word_t       rx_fifo_wr_data;
+  logic [RX_CW-1:0] rx_fifo_wr_free;
+
+  arn_mac_rx_decode u_rx_decode (
+    .xgmii_clk                   (xgmii_clk),
+    .port_rst_n                  (xgmii_rst_sync_n),
+    .joint_rst_n                 (rx_port_joint_rst_n),
+    .xgmii_rxd                   (xgmii_rxd),
+    .xgmii_rxc                   (xgmii_rxc),
+    .cfg_rx_enable               (cfg_rx_enable),
+    .cfg_max_len                 (cfg_max_len),
+    .writer_room                 (writer_room),
+    .decode_gearbox_valid        (decode_gearbox_valid),
+    .decode_gearbox_data         (decode_gearbox_data),
+    .decode_gearbox_bytes        (decode_gearbox_bytes),
+    .decode_gearbox_first        (decode_gearbox_first),
+    .decode_gearbox_last         (decode_gearbox_last),
+    .decode_gearbox_error        (decode_gearbox_error),
+    .decode_core_start_toggle    (decode_core_start_toggle),
+    .decode_core_drop_toggle     (decode_core_drop_toggle),
+    .decode_core_port_drops_gray (decode_core_port_drops_gray)
+  );
+
+  arn_mac_rx_gearbox #(
+    .FIFO_DEPTH (RX_FIFO_DEPTH),
+    .START_ROOM (RX_START_ROOM)
+  ) u_rx_gearbox (
+    .xgmii_clk               (xgmii_clk),
+    .joint_rst_n             (rx_port_joint_rst_n),
+    .decode_gearbox_valid    (decode_gearbox_valid),
+    .decode_gearbox_data     (decode_gearbox_data),
+    .decode_gearbox_bytes    (decode_gearbox_bytes),
+    .decode_gearbox_first    (decode_gearbox_first),
+    .decode_gearbox_last     (decode_gearbox_last),
+    .decode_gearbox_error    (decode_gearbox_error),
+    .writer_room             (writer_room),
+    .fifo_wr_valid           (rx_fifo_wr_valid),
+    .fifo_wr_ready           (rx_fifo_wr_ready),
+    .fifo_wr_data            (rx_fifo_wr_data),
+    .fifo_wr_free            (rx_fifo_wr_free),
+    .gearbox_core_cut_toggle (gearbox_core_cut_toggle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive FIFO, express channel
+  // ---------------------------------------------------------------------------
+  logic             rx_fifo_rd_valid;
+  logic             rx_fifo_rd_ready;
+  chan_word_t       rx_fifo_rd_data;
+  // The core side needs no fill level.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RX_CW-1:0] rx_fifo_rd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  arn_async_fifo #(
+    .WIDTH ($bits(chan_word_t)),
+    .DEPTH (RX_FIFO_DEPTH)
+  ) u_rx_fifo (
+    .wr_clk      (xgmii_clk),
+    .wr_rst_n    (xgmii_rst_sync_n),
+    .wr_valid    (rx_fifo_wr_valid),
+    .wr_ready    (rx_fifo_wr_ready),
+    .wr_data     (rx_fifo_wr_data),
+    .wr_free     (rx_fifo_wr_free),
+    .wr_in_reset (rx_wr_in_reset),
+    .rd_clk      (core_clk),
+    .rd_rst_n    (core_rst_n),
+    .rd_valid    (rx_fifo_rd_valid),
+    .rd_ready    (rx_fifo_rd_ready),
+    .rd_data     (rx_fifo_rd_data),
+    .rd_level    (rx_fifo_rd_level),
+    .rd_in_reset (rx_rd_in_reset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive, core side
+  // ---------------------------------------------------------------------------
+  arn_mac_rx_core #(
+    .TS_DEPTH (RX_TS_DEPTH)
+  ) u_rx_core (
+    .core_clk                 (core_clk),
+    .core_rst_n               (core_rst_n),
+    .joint_rst_n              (rx_core_joint_rst_n),
+    .fifo_rd_valid            (rx_fifo_rd_valid),
+    .fifo_rd_ready            (rx_fifo_rd_ready),
+    .fifo_rd_data             (rx_fifo_rd_data),
+    .decode_core_start_toggle (decode_core_start_toggle),
+    .decode_core_drop_toggle  (decode_core_drop_toggle),
+    .gearbox_core_cut_toggle  (gearbox_core_cut_toggle),
+    .tb_mac_rx_time           (tb_mac_rx_time),
+    .mac_fwd_valid            (mac_fwd_valid[0]),
+    .mac_fwd_word             (mac_fwd_word[0]),
+    .mac_fwd_ts               (mac_fwd_ts[0]),
+    .fwd_mac_ready            (fwd_mac_ready[0]),
+    .mac_mgmt_rx_overflow     (mac_mgmt_rx_overflow),
+    .rx_joint_active          (rx_joint_active)
+  );
+
+  // The preemptable receive channel carries no frames in this release.
+  assign mac_fwd_valid[1] = 1'b0;
+  assign mac_fwd_word[1]  = '0;
+  assign mac_fwd_ts[1]    = '0;
+
+  // ---------------------------------------------------------------------------
+  // Transmit FIFOs and core side, index 0 express
+  // ---------------------------------------------------------------------------
+  logic     [1:0]              tx_fifo_wr_valid;
+  logic     [1:0]              tx_fifo_wr_ready;
+  logic     [1:0][TX_CW-1:0]   tx_fifo_wr_free;
+  logic     [1:0]              tx_fifo_rd_valid;
+  logic     [1:0]              tx_fifo_rd_ready;
+  tx_word_t [1:0]              tx_fifo_rd_data;
+  logic     [1:0][TX_CW-1:0]   tx_fifo_rd_level;
+  logic     [1:0][FRAME_W-1:0] core_tx_frames_gray;
+  logic     [1:0]              tx_core_stamp_toggle;
+  logic     [1:0]              stamp_valid;
+  logic     [1:0][7:0]         stamp_tag;
+  timestamp_t [1:0]            stamp_time;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_tx_chan
+
+    arn_async_fifo #(
+      .WIDTH ($bits(tx_word_t)),
+      .DEPTH (TX_FIFO_DEPTH)
+    ) u_tx_fifo (
+      .wr_clk      (core_clk),
+      .wr_rst_n    (core_rst_n),
+      .wr_valid    (tx_fifo_wr_valid[ch]),
+      .wr_ready    (tx_fifo_wr_ready[ch]),
+      .wr_data     (edit_mac_word),
+      .wr_free     (tx_fifo_wr_free[ch]),
+      .wr_in_reset (tx_wr_in_reset[ch]),
+      .rd_clk      (xgmii_clk),
+      .rd_rst_n    (xgmii_rst_sync_n),
+      .rd_valid    (tx_fifo_rd_valid[ch]),
+      .rd_ready    (tx_fifo_rd_ready[ch]),
+      .rd_data     (tx_fifo_rd_data[ch]),
+      .rd_level    (tx_fifo_rd_level[ch]),
+      .rd_in_reset (tx_rd_in_reset[ch])
+    );
+
+    arn_mac_tx_core #(
+      .FIFO_DEPTH (TX_FIFO_DEPTH),
+      .TAG_DEPTH  (TX_TAG_DEPTH),
+      .FRAME_W    (FRAME_W)
+    ) u_tx_core (
+      .core_clk             (core_clk),
+      .joint_rst_n          (tx_core_joint_rst_n[ch]),
+      .edit_mac_valid       (edit_mac_valid[ch]),
+      .edit_mac_word        (edit_mac_word),
+      .mac_bm_tx_free       (mac_bm_tx_free[ch]),
+      .fifo_wr_valid        (tx_fifo_wr_valid[ch]),
+      .fifo_wr_ready        (tx_fifo_wr_ready[ch]),
+      .fifo_wr_free         (tx_fifo_wr_free[ch]),
+      .fifo_wr_in_reset     (tx_wr_in_reset[ch]),
+      .core_tx_frames_gray  (core_tx_frames_gray[ch]),
+      .tx_core_stamp_toggle (tx_core_stamp_toggle[ch]),
+      .tb_mac_tx_time       (tb_mac_tx_time),
+      .stamp_valid          (stamp_valid[ch]),
+      .stamp_tag            (stamp_tag[ch]),
+      .stamp_time           (stamp_time[ch]),
+      .tx_joint_active      (tx_joint_active[ch])
+    );
+
+  end
+
+  arn_mac_tx_stamp #(
+    .PORT  (PORT),
+    .DEPTH (TX_STAMPS)
+  ) u_tx_stamp (
+    .core_clk             (core_clk),
+    .core_rst_n           (core_rst_n),
+    .stamp_valid          (stamp_valid),
+    .stamp_tag            (stamp_tag),
+    .stamp_time           (stamp_time),
+    .mac_mgmt_tx_ts       (mac_mgmt_tx_ts),
+    .mgmt_mac_tx_ts_ready (mgmt_mac_tx_ts_ready),
+    .stamp_lost           (stamp_lost)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transmit, port domain
+  // ---------------------------------------------------------------------------
+  arn_mac_tx #(
+    .FIFO_DEPTH  (TX_FIFO_DEPTH),
+    .FRAME_W     (FRAME_W),
+    .THRESHOLD_W (THRESHOLD_W)
+  ) u_tx (
+    .xgmii_clk            (xgmii_clk),
+    .port_rst_n           (xgmii_rst_sync_n),
+    .joint_rst_n          (tx_port_joint_rst_n),
+    .fifo_rd_valid        (tx_fifo_rd_valid),
+    .fifo_rd_ready        (tx_fifo_rd_ready),
+    .fifo_rd_data         (tx_fifo_rd_data),
+    .fifo_rd_level        (tx_fifo_rd_level),
+    .core_tx_frames_gray  (core_tx_frames_gray),
+    .cfg_tx_enable        (cfg_tx_enable),
+    .cfg_tx_threshold     (cfg_tx_threshold),
+    .xgmii_txd            (xgmii_txd),
+    .xgmii_txc            (xgmii_txc),
+    .tx_core_stamp_toggle (tx_core_stamp_toggle)
+  );
+
+endmodule

@@ -1,0 +1,10 @@
+arn_crc32_64.sv
+arn_mac_cfg_sync.sv
+arn_mac_regs.sv
+arn_mac_rx_decode.sv
+arn_mac_rx_gearbox.sv
+arn_mac_rx_core.sv
+arn_mac_tx_core.sv
+arn_mac_tx_stamp.sv
+arn_mac_tx.sv
+arn_port_mac.sv
