@@ -125,7 +125,23 @@ copy whose class has ``qm_bm_class_room`` low. The queue manager raises
 ``qm_bm_class_room[c]`` only while the frame FIFO for class ``c`` has at least
 four free entries, which covers every frame in the admission pipeline.
 
-4.4 Queue manager, schedulers and reader
+4.4 Completion order
+--------------------
+
+A frame record passes through completion in the following order. Policing
+comes first. Queue admission then charges every copy provisionally. The
+recovery decision, the history write and the reset timeout of FRER follow in
+one single-cycle stage, and an eliminated frame's charges are refunded in
+full in the next cycle. Admitted frames then go to the queue manager. This
+order replaces a recovery read ahead of admission and a history write after
+it, because that order cannot judge a duplicate that arrives one cycle after
+its first copy (Arnhem-TSN Protocol Models, section 3.5). The rules that the
+FRER logic must follow are stated in section 4 of the same document. The
+policing and FRER units are not built in this release, so a record passes
+from forwarding straight to admission, and the refund input of admission is
+not yet present.
+
+4.5 Queue manager, schedulers and reader
 ----------------------------------------
 
 For every egress port and class the queue manager presents
@@ -147,7 +163,7 @@ most two jobs outstanding per channel, counting a job as finished at its
 without reading it. The CPU port's queues are dequeued by ``arn_mgmt`` in the
 same way.
 
-4.5 Reader, editor and transmit FIFOs
+4.6 Reader, editor and transmit FIFOs
 -------------------------------------
 
 The reader issues at most one cell a cycle to the editor on ``bm_edit_valid``
@@ -160,7 +176,7 @@ with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 can add one word at the end of a frame, so the reader leaves its next cycle
 idle after the last cell of a frame whose edit adds a word.
 
-4.6 Register bus
+4.7 Register bus
 ----------------
 
 ``arn_mgmt`` decodes AXI4-Lite into one register bus request per unit block

@@ -117,6 +117,9 @@ frame is classified from its first 32 bytes as follows.
 * The traffic class is the ingress port's priority-to-class table entry for
   the frame's priority.
 
+A priority-tagged frame counts as tagged. The PTP trap rule checks the
+EtherType that follows the VLAN tag and the R-tag, if present.
+
 2.2 VLAN membership and lookup
 ------------------------------
 
@@ -146,6 +149,12 @@ not exist is created with the ingress port. An existing dynamic entry takes
 the ingress port and is marked recently used. A static entry is never
 changed by learning.
 
+The decision is taken from the FDB as it stands when the frame's first word
+is looked up, so a frame whose source entry is static, or already points to
+its ingress port and is marked recently used at that time, does not update
+the FDB. A delete or an aging step that falls between the frame's first and
+last word is therefore not undone by that frame.
+
 Each dynamic entry is removed after it has gone unused for between one and
 two aging periods, and never earlier than one period. Static entries never
 age.
@@ -167,7 +176,9 @@ PTP                           EtherType 0x88F7            Redirect
 
 A redirected frame goes to the CPU port alone, whatever its VLAN. A copied
 frame is forwarded as usual and also goes to the CPU port. The reserved
-multicast rule is checked first. Trapped frames are not learned.
+multicast rule is checked first. Trapped frames are not learned, and frames
+from the CPU port are never trapped. A copied frame that fails the VLAN check
+still goes to the CPU port and is not counted as a VLAN drop.
 
 2.5 Frames from the CPU
 -----------------------

@@ -223,7 +223,7 @@ package arn_pkg;
     logic         tagged_in;                                // arrived with an 802.1Q tag
     port_mask_t   untagged_mask;
     trap_reason_t trap_reason;
-    drop_reason_t drop_reason;                              // DROP_NONE or DROP_VLAN here
+    drop_reason_t drop_reason;                              // none, VLAN or no destination
     psfp_info_t   psfp;
     frer_info_t   frer;
   } lookup_result_t;
