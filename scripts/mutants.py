@@ -142,10 +142,14 @@ def run_one(row):
             shutil.copy(source, os.path.join(work, item))
     target = os.path.join(work, path)
     text = open(target).read().split("\n")
-    line = text[int(number) - 1]
-    if old not in line:
-        return ident, "fail", f"line {path}:{number} no longer holds the drawn text"
-    text[int(number) - 1] = line.replace(old, new, 1)
+    index = int(number) - 1
+    if index >= len(text) or old not in text[index]:
+        # the line moved: take it where the same text stands exactly once
+        matches = [i for i, line in enumerate(text) if old in line]
+        if len(matches) != 1:
+            return ident, "fail", f"{path}:{number} no longer holds the drawn text"
+        index = matches[0]
+    text[index] = text[index].replace(old, new, 1)
     open(target, "w").write("\n".join(text))
     try:
         subprocess.run(["make", "-s", test], cwd=work, capture_output=True, text=True, timeout=1200)

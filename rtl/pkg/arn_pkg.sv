@@ -113,7 +113,8 @@ package arn_pkg;
     RX_OVERSIZE = 3'd3,
     RX_CODING   = 3'd4,                                     // error or control character
     RX_ABORT    = 3'd5,                                     // cut by a reset
-    RX_FRAGMENT = 3'd6                                      // reassembly error
+    RX_FRAGMENT = 3'd6,                                     // reassembly error
+    RX_OVERFLOW = 3'd7                                      // cut by a full receive FIFO
   } rx_error_t;
 
   // error is meaningful on the last word only
