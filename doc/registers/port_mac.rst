@@ -71,7 +71,8 @@ Code            Condition
 ``RX_OVERSIZE`` ``L`` is above ``MAX_FRAME``
 ``RX_RUNT``     ``L`` is below 64
 ``RX_FCS``      the residue is wrong
-``RX_ABORT``    the frame was cut by a full FIFO or a port reset (section 2.4, 5)
+``RX_OVERFLOW`` the frame was cut by a full FIFO (section 2.4)
+``RX_ABORT``    the frame was cut by a port reset (section 5)
 ``RX_OK``       none of the above
 =============== ===================================================================
 
@@ -106,23 +107,46 @@ A frame that is not taken is dropped whole and counted by one
 ``mac_mgmt_rx_overflow`` pulse.
 
 When a later word of a taken frame finds the FIFO full, that word and the
-rest of the frame are dropped, and an extra last word coded ``RX_ABORT`` (1
-byte, data 0) is written as soon as there is room. The frame is counted by one
-``mac_mgmt_rx_overflow`` pulse. No frame is ever presented as good with words
-missing.
+rest of the frame are dropped, and an extra last word coded ``RX_OVERFLOW`` (1
+byte, data 0) is written as soon as there is room. No frame is ever presented
+as good with words missing.
+
+``mac_mgmt_rx_overflow`` pulses once for each frame dropped whole in the port
+domain because the FIFO had no room at its SFD, and for no other frame. A
+frame cut after its start word reaches the core with ``RX_OVERFLOW`` and is
+counted through its error code only, so the statistics count every lost frame
+exactly once. Frames refused while receive is disabled or the FIFO is in the
+joint reset give no pulse either. They are counted in ``RX_PORT_DROPS``.
 
 2.5 Receive latency
 -------------------
 
 The start bit changes one ``xgmii_clk`` cycle after the rising edge that
-samples the word holding the SFD. The first byte after the SFD is sampled one
-cycle after that word for a lane-0 start, and by the same edge, four lanes
-later, for a lane-4 start. The change is seen in the core after two
-synchronizer stages and one edge detector, 2 to 3 core cycles, and the
-timestamp is the ``tb_mac_rx_time`` of that cycle. The time base's receive
-delay register compensates the fixed part. A timestamp is quantised to the
-XGMII word, so a lane-4 frame's first byte lies 3.2 ns later relative to its
-timestamp than a lane-0 frame's.
+samples the word holding the SFD. The change passes two synchronizer stages
+and an edge detector, and ``tb_mac_rx_time`` is written into the timestamp
+FIFO 2 to 3 core cycles after it. The receive latency is measured from the
+rising ``xgmii_clk`` edge that samples the word holding the SFD to the
+rising ``core_clk`` edge that captures the time. Both start lanes give the
+same latency, because the SFD of a lane-4 start is sampled one word later
+and its start bit changes one word later too. Relative to the first byte
+after the SFD, a lane-4 frame is therefore stamped 3.2 ns later than a
+lane-0 frame.
+
+The characterised values are given in the following table. They were
+measured by ``make unit-mac`` over 11,156 frames with ``core_clk`` at
+450 MHz and ``xgmii_clk`` at 156.25 MHz and 100 ppm fast. The spread is the
+synchronizer uncertainty of one core cycle.
+
+=============================================== ========= ========= =========
+Quantity                                        Minimum   Mean      Maximum
+=============================================== ========= ========= =========
+SFD sampling edge to capture edge               10.85 ns  11.96 ns  13.07 ns
+Capture less one core cycle (receive delay)     8.62 ns   9.74 ns   10.84 ns
+=============================================== ========= ========= =========
+
+A stamp captured at core edge ``n`` holds the port time of cycle ``n-1``, so
+the receive delay that makes a stamp equal the time of the SFD sampling edge
+is the latency less one core cycle, 10 ns when rounded.
 
 3 Transmit
 ==========
@@ -170,25 +194,47 @@ does not happen.
 -----------------------
 
 A frame whose start word had ``ts_request`` toggles its channel's stamp bit
-in the cycle in which the start character is loaded into the output register.
-The core side captures ``tb_mac_tx_time`` at every change of the synchronized
-bit and pops the tag. The stamp is held for 4 core cycles and then queued in a
-4-entry FIFO, and ``mac_mgmt_tx_ts`` presents ``{valid, PORT, tag, timestamp}``
-until ``mgmt_mac_tx_ts_ready``. A stamp that finds the queue full is lost and
-counted in ``TX_STAMP_LOST``.
+at the edge at which the start word leaves the FIFO. The core side captures
+``tb_mac_tx_time`` at every change of the synchronized bit and pops the tag.
+The stamp is queued in a 4-entry FIFO one cycle later, and
+``mac_mgmt_tx_ts`` presents ``{valid, PORT, tag, timestamp}`` until
+``mgmt_mac_tx_ts_ready``. A stamp that finds the queue full is lost and
+counted in ``TX_STAMP_LOST``. A frame whose start word has left the FIFO is
+stamped even when a reset cuts it before or during its transmission.
 
 3.4 Transmit latency
 --------------------
 
-The start decision, the slice register and the output register take 2
-``xgmii_clk`` cycles from the cycle in which the start word is eligible at the
-FIFO head to the start character at the pins. A word written by the core
-becomes visible at the read side 2 to 3 ``xgmii_clk`` cycles after the write.
-The first byte after the SFD leaves 1 cycle after the start character for a
-lane-0 start and 1.5 cycles after it for a lane-4 start. The stamp bit is seen
-in the core 2 to 3 core cycles after it changes, and the timestamp is the
-``tb_mac_tx_time`` of that cycle. The time base's transmit delay register
-compensates the fixed part.
+The transmit latency is measured from the rising ``xgmii_clk`` edge at which
+the start word leaves the FIFO to the rising edge that puts the word holding
+the SFD on the pins. It is one ``xgmii_clk`` cycle (6.4 ns) for a lane-0
+start and two (12.8 ns) for a lane-4 start, because the SFD of a lane-4
+start lies in the following word. The time is captured 2 to 3 core cycles
+(4.4 to 6.7 ns) after the start word leaves, so the port time held by a stamp
+always precedes the SFD word at the pins and the transmit delay is positive.
+A word written by the core becomes visible at the read side 2 to 3
+``xgmii_clk`` cycles after the write, and a frame starts once it is eligible
+(section 3.2).
+
+``make unit-mac`` checks the start word to SFD word latency on every stamped
+frame, to within 2 ps of one or two ``xgmii_clk`` periods. The transmit delay
+is the time from the port time held by a stamp (the port time of the cycle
+before the capture edge) to the edge that puts the SFD word on the pins. Its
+characterised values are given in the following table. They were measured by
+``make unit-mac`` over 551 stamped frames, with the clocks of section 2.5.
+
+=============================================== ========= ========= =========
+Quantity                                        Minimum   Mean      Maximum
+=============================================== ========= ========= =========
+Transmit delay, lane-0 start (275 frames)       1.96 ns   3.11 ns   4.17 ns
+Transmit delay, lane-4 start (276 frames)       8.36 ns   9.46 ns   10.58 ns
+=============================================== ========= ========= =========
+
+Frames start in lanes 0 and 4 about equally often under load, and the mean
+over both lanes is 6.29 ns. With a transmit delay of 6 ns, the mean error of
+either lane stays within 3.5 ns of its SFD word edge, and each stamp adds the
+synchronizer spread of one core cycle. Measured from the first byte after the
+SFD, the two lanes differ by 3.2 ns only.
 
 4 Registers
 ===========
@@ -238,8 +284,8 @@ reset. It crosses into the core as a Gray code through ``arn_sync``.
 The port domain is reset by ``xgmii_rst_n`` through ``arn_reset_sync``. The
 core side uses ``core_rst_n`` as given. Each of the three FIFOs resets both its
 sides together through its own handshake. The toggles, counters and queues
-that must stay in step with a FIFO (receive start, refused and cut toggles
-with the timestamp FIFO, transmit stamp toggle with the tag FIFO and the
+that must stay in step with a FIFO (receive start and refused toggles with
+the timestamp FIFO, transmit stamp toggle with the tag FIFO and the
 complete-frame count) are reset on both sides by that FIFO's joint reset,
 through a reset synchronizer fed by the domain reset and the FIFO's
 ``wr_in_reset`` or ``rd_in_reset``.
@@ -263,10 +309,14 @@ Core reset   Registers and all core state return to reset values. The FIFOs rese
              FIFO is in the joint reset are dropped and counted in ``RX_PORT_DROPS``.
 ============ =====================================================================================
 
-A transmit stamp toggle cleared by a port reset can look like one more change
-to the core side just before it enters the joint reset. Each stamp is
-therefore held for 4 core cycles and dropped if the joint reset arrives
-meanwhile. Nothing in either domain relies on initial values.
+The transmit stamp toggle is the exception in the port domain. It is not
+reset by the port reset, because the core side would see its fall as a frame
+start before it enters the joint reset. It is cleared only while
+``rd_in_reset`` is high and the port domain sees ``wr_in_reset`` high through
+``arn_sync``, when both sides of the FIFO are held. The core side leaves the
+joint reset after that, and no frame can start before the core has written
+one, so the core never sees an edge without a frame. Nothing in either domain
+relies on initial values.
 
 6 Verification
 ==============
@@ -276,13 +326,19 @@ frames of every length from 64 to 9,216 bytes on the express channel,
 checked word by word at the core against an independent bitwise CRC-32, and
 with both start lanes and gaps of 5 to 12 bytes. It covers bad FCS, runts,
 oversized frames, an error character and a new start inside a frame, a
-maximum length of 1,518 bytes, and a stalled core with refused and cut frames
-counted against the overflow pulses. On transmit it checks preamble, SFD,
-data, FCS, start lanes and gaps, the average gap of 12 bytes under full load,
-the start threshold and the transmit timestamps. Port and core resets in
-mid-frame in both directions are checked for phantom, replayed or truncated
-frames, and receive timestamps are checked against the SFD time of their own
-frame. The core runs at 450 MHz, and XGMII at 156.25 MHz and 100 ppm fast.
+maximum length of 1,518 bytes, and a stalled core. Refused frames are
+counted against the overflow pulses, and cut frames must end with
+``RX_OVERFLOW``. On transmit it checks preamble, SFD, data, FCS, start lanes
+and gaps, the average gap of 12 bytes under full load, the start threshold
+and the transmit timestamps, each matched to the start word that it left the
+FIFO with. A stamp for a frame whose start word never left a FIFO fails the
+test, and so does any change of a stamp toggle other than for such a start
+word or while the core side is held in the joint reset. Port and core resets in mid-frame in both directions are checked for
+phantom, replayed or truncated frames, and receive timestamps are checked
+against the SFD time of their own frame. The core runs at 450 MHz, and XGMII
+at 156.25 MHz and 100 ppm fast. The testbench drives the port times with the
+time of the previous core edge in picoseconds, which gives the latencies of
+sections 2.5 and 3.4 and checks every stamp against them.
 
 In ``make unit-mac`` the gap under full load averaged 12.0 bytes (3,935 bytes
 over 328 gaps), and the shortest gap was 9 bytes.

@@ -79,8 +79,8 @@ Offset        Name              Access Reset        Description
 0x04C         TIME_FRAC         R      0x00000000   Captured fraction.
 0x050         CYCLE_LOW         R      0x00000000   Captured cycle count, bits 31:0.
 0x054         CYCLE_HIGH        R      0x00000000   Bits 15:0, captured cycle count, bits 47:32.
-0x100 + 8p    RX_DELAY[p]       RW     0x00000000   Bits 15:0, receive delay of port ``p`` in nanoseconds.
-0x104 + 8p    TX_DELAY[p]       RW     0x00000000   Bits 15:0, transmit delay of port ``p`` in nanoseconds.
+0x100 + 8p    RX_DELAY[p]       RW     0x0000000A   Bits 15:0, receive delay of port ``p`` in nanoseconds.
+0x104 + 8p    TX_DELAY[p]       RW     0x00000006   Bits 15:0, transmit delay of port ``p`` in nanoseconds.
 ============= ================= ====== ============ ==========================================================
 
 A write to a read-only register, a read or write of an offset not in the
@@ -88,9 +88,9 @@ table, of an address that is not a multiple of 4, or of a port delay with
 ``p`` of ``NUM_PORTS`` or more, answers with ``error`` set. Such a write
 changes nothing, and such a read returns 0.
 
-The delay registers reset to 0 because the latency of the port MAC has not
-been characterised yet. Their reset value is to be replaced by the
-characterised figure.
+The delay registers reset to the characterised latencies of the port MAC
+(receive 9.7 ns mean, transmit 6.3 ns mean over both start lanes), rounded
+to whole nanoseconds.
 
 4 Register bus timing
 =====================

@@ -41,18 +41,19 @@ bind arn_mac_tx_core arn_mac_tx_core_checker u_tx_core_checker (
   .tag_push_ready (tag_push_ready),
   .tag_valid      (tag_valid),
   .stamp_edge     (stamp_edge),
-  .stamp_valid    (stamp_valid),
-  .held_q         (held_q)
+  .stamp_valid    (stamp_valid)
 );
 
 bind arn_mac_tx arn_mac_tx_checker u_tx_checker (
-  .xgmii_clk    (xgmii_clk),
-  .port_rst_n   (port_rst_n),
-  .underrun     (underrun),
-  .slice_kind_q (slice_kind_q),
-  .slice_swap_q (slice_swap_q),
-  .upper_data_q (upper_data_q),
-  .upper_ctrl_q (upper_ctrl_q),
-  .xgmii_txd    (xgmii_txd),
-  .xgmii_txc    (xgmii_txc)
+  .xgmii_clk        (xgmii_clk),
+  .port_rst_n       (port_rst_n),
+  .underrun         (underrun),
+  .slice_kind_q     (slice_kind_q),
+  .slice_swap_q     (slice_swap_q),
+  .upper_data_q     (upper_data_q),
+  .upper_ctrl_q     (upper_ctrl_q),
+  .xgmii_txd        (xgmii_txd),
+  .xgmii_txc        (xgmii_txc),
+  .fifo_rd_in_reset (fifo_rd_in_reset),
+  .stamp_clear_q    (stamp_clear_q)
 );

@@ -19,7 +19,6 @@ module arn_mac_rx_core
   // toggles from the port domain
   input  logic       decode_core_start_toggle,
   input  logic       decode_core_drop_toggle,
-  input  logic       gearbox_core_cut_toggle,
 
   input  timestamp_t tb_mac_rx_time,
 
@@ -40,23 +39,20 @@ module arn_mac_rx_core
   logic       joint_active_q;
   logic       start_sync;
   logic       drop_sync;
-  logic       cut_sync;
   logic       start_seen_q;
   logic       drop_seen_q;
-  logic       cut_seen_q;
   logic       start_edge;
   logic       drop_edge;
-  logic       cut_edge;
 
   arn_sync #(
-    .WIDTH       (3),
+    .WIDTH       (2),
     .STAGES      (2),
-    .RESET_VALUE (3'b000)
+    .RESET_VALUE (2'b00)
   ) u_toggle_sync (
     .clk   (core_clk),
     .rst_n (joint_rst_n),
-    .d     ({decode_core_start_toggle, decode_core_drop_toggle, gearbox_core_cut_toggle}),
-    .q     ({start_sync, drop_sync, cut_sync})
+    .d     ({decode_core_start_toggle, decode_core_drop_toggle}),
+    .q     ({start_sync, drop_sync})
   );
 
   always_ff @(posedge core_clk or negedge joint_rst_n) begin
@@ -64,18 +60,15 @@ module arn_mac_rx_core
       joint_active_q <= 1'b0;
       start_seen_q   <= 1'b0;
       drop_seen_q    <= 1'b0;
-      cut_seen_q     <= 1'b0;
     end else begin
       joint_active_q <= 1'b1;
       start_seen_q   <= start_sync;
       drop_seen_q    <= drop_sync;
-      cut_seen_q     <= cut_sync;
     end
   end
 
   assign start_edge      = start_sync ^ start_seen_q;
   assign drop_edge       = drop_sync ^ drop_seen_q;
-  assign cut_edge        = cut_sync ^ cut_seen_q;
   assign rx_joint_active = joint_active_q;
 
   // ---------------------------------------------------------------------------
@@ -158,22 +151,14 @@ module arn_mac_rx_core
   // ---------------------------------------------------------------------------
   // Overflow pulses
   // ---------------------------------------------------------------------------
-  // Refused and cut frames arrive on separate toggles and can meet in one
-  // cycle, so a small count spreads them over one pulse each.
-  logic [1:0] overflow_count_q;
-  logic [2:0] overflow_total;
-
-  assign overflow_total = 3'(overflow_count_q) + 3'(drop_edge) + 3'(cut_edge);
-
+  // One pulse per frame refused whole at its SFD. A frame cut later ends with
+  // RX_OVERFLOW and is counted by its error code instead. The drop toggle
+  // changes at most once per XGMII cycle, so no two edges merge here.
   always_ff @(posedge core_clk or negedge joint_rst_n) begin
     if (!joint_rst_n) begin
-      overflow_count_q     <= '0;
       mac_mgmt_rx_overflow <= 1'b0;
     end else begin
-      mac_mgmt_rx_overflow <= (overflow_total != '0);
-      if (overflow_total != '0) begin
-        overflow_count_q <= 2'(overflow_total - 3'd1);
-      end
+      mac_mgmt_rx_overflow <= drop_edge;
     end
   end
 

@@ -24,9 +24,7 @@ module arn_mac_rx_gearbox
   output logic        fifo_wr_valid,
   input  logic        fifo_wr_ready,
   output chan_word_t  fifo_wr_data,
-  input  logic [CW-1:0] fifo_wr_free,
-
-  output logic        gearbox_core_cut_toggle
+  input  logic [CW-1:0] fifo_wr_free
 );
 
   localparam int SLOTS = WORD_BYTES / 8;
@@ -99,12 +97,12 @@ module arn_mac_rx_gearbox
   // Cut frames
   // ---------------------------------------------------------------------------
   // A word that finds the FIFO full is lost, so the frame is closed with an
-  // error word as soon as there is room and the rest of it is dropped.
+  // RX_OVERFLOW word as soon as there is room and the rest of it is dropped.
+  // The core counts such a frame by its error code, so it gives no pulse.
   always_ff @(posedge xgmii_clk or negedge joint_rst_n) begin
     if (!joint_rst_n) begin
-      drop_rest_q             <= 1'b0;
-      cut_pending_q           <= 1'b0;
-      gearbox_core_cut_toggle <= 1'b0;
+      drop_rest_q   <= 1'b0;
+      cut_pending_q <= 1'b0;
     end else begin
       if (decode_gearbox_valid && decode_gearbox_last) begin
         drop_rest_q <= 1'b0;
@@ -113,8 +111,7 @@ module arn_mac_rx_gearbox
       end
 
       if (write_failed) begin
-        cut_pending_q           <= 1'b1;
-        gearbox_core_cut_toggle <= !gearbox_core_cut_toggle;
+        cut_pending_q <= 1'b1;
       end else if (fifo_wr_ready) begin
         cut_pending_q <= 1'b0;
       end
@@ -125,7 +122,7 @@ module arn_mac_rx_gearbox
     cut_word       = '0;
     cut_word.last  = 1'b1;
     cut_word.bytes = word_bytes_t'(1);
-    cut_word.error = RX_ABORT;
+    cut_word.error = RX_OVERFLOW;
   end
 
   assign fifo_wr_valid = word_valid_q || cut_pending_q;

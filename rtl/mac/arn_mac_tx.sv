@@ -20,6 +20,8 @@ module arn_mac_tx
   input  tx_word_t [1:0]                 fifo_rd_data,
   input  logic [1:0][CW-1:0]             fifo_rd_level,
   input  logic [1:0][FRAME_W-1:0]        core_tx_frames_gray,
+  input  logic [1:0]                     fifo_rd_in_reset,
+  input  logic [1:0]                     fifo_wr_in_reset,
 
   input  logic                           cfg_tx_enable,
   input  logic [THRESHOLD_W-1:0]         cfg_tx_threshold,
@@ -333,8 +335,6 @@ module arn_mac_tx
   logic [ 3:0] slice_bytes_q;
   logic        slice_last_q;
   logic        slice_swap_q;
-  logic        slice_stamp_q;
-  logic        slice_chan_q;
   logic        spill_q;
   logic [ 3:0] spill_bytes_q;
 
@@ -344,8 +344,6 @@ module arn_mac_tx
       slice_bytes_q <= '0;
       slice_last_q  <= 1'b0;
       slice_swap_q  <= 1'b0;
-      slice_stamp_q <= 1'b0;
-      slice_chan_q  <= 1'b0;
       spill_q       <= 1'b0;
       spill_bytes_q <= '0;
     end else begin
@@ -353,8 +351,6 @@ module arn_mac_tx
       slice_bytes_q <= slice_bytes;
       slice_last_q  <= frame_end;
       slice_swap_q  <= (kind == SLICE_PREAMBLE) ? start_swap : swap_q;
-      slice_stamp_q <= (kind == SLICE_PREAMBLE) && start_word.ts_request;
-      slice_chan_q  <= (kind == SLICE_PREAMBLE) ? start_chan : chan_q;
       spill_q       <= (slice_kind_q == SLICE_DATA) && slice_last_q &&
                        (slice_bytes_q >= 4'(FCS_BYTES));
       if (slice_kind_q == SLICE_DATA) begin
@@ -429,7 +425,6 @@ module arn_mac_tx
   // ---------------------------------------------------------------------------
   logic [31:0] upper_data_q;
   logic [ 3:0] upper_ctrl_q;
-  logic [1:0]  stamp_toggle_q;
 
   always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
@@ -450,14 +445,48 @@ module arn_mac_tx
     end
   end
 
-  // stamp toggles, with the start character at the pins
+  logic [1:0] stamp_toggle_q;
+
+  // ---------------------------------------------------------------------------
+  // Stamp toggles
+  // ---------------------------------------------------------------------------
+  // A toggle changes when its start word leaves the FIFO, a fixed number of
+  // cycles before the SFD reaches the pins, so the time base adds a positive
+  // transmit delay. It is cleared only while both sides of its FIFO hold in
+  // the joint reset (rd_in_reset here and the synchronized wr_in_reset), so a
+  // port reset never moves it while the core side still samples it.
+  logic [1:0] stamp_clear_q;
+
   for (genvar ch = 0; ch < 2; ch++) begin : g_stamp
+    logic core_hold_sync;
+    logic clear_n;
     logic toggle_q;
 
-    always_ff @(posedge xgmii_clk or negedge joint_rst_n[ch]) begin
-      if (!joint_rst_n[ch]) begin
+    arn_sync #(
+      .WIDTH       (1),
+      .STAGES      (2),
+      .RESET_VALUE (1'b0)
+    ) u_core_hold_sync (
+      .clk   (xgmii_clk),
+      .rst_n (port_rst_n),
+      .d     (fifo_wr_in_reset[ch]),
+      .q     (core_hold_sync)
+    );
+
+    always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
+      if (!port_rst_n) begin
+        stamp_clear_q[ch] <= 1'b0;
+      end else begin
+        stamp_clear_q[ch] <= fifo_rd_in_reset[ch] && core_hold_sync;
+      end
+    end
+
+    assign clear_n = !stamp_clear_q[ch];
+
+    always_ff @(posedge xgmii_clk or negedge clear_n) begin
+      if (!clear_n) begin
         toggle_q <= 1'b0;
-      end else if ((slice_kind_q == SLICE_PREAMBLE) && slice_stamp_q && (slice_chan_q == 1'(ch))) begin
+      end else if (pop_start[ch] && start_word.ts_request) begin
         toggle_q <= !toggle_q;
       end
     end

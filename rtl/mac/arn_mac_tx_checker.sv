@@ -11,7 +11,9 @@ module arn_mac_tx_checker (
   input logic [31:0] upper_data_q,
   input logic [ 3:0] upper_ctrl_q,
   input logic [63:0] xgmii_txd,
-  input logic [ 7:0] xgmii_txc
+  input logic [ 7:0] xgmii_txc,
+  input logic [1:0]  fifo_rd_in_reset,
+  input logic [1:0]  stamp_clear_q
 );
 
   localparam logic [1:0] SLICE_PREAMBLE = 2'd1;
@@ -40,6 +42,30 @@ module arn_mac_tx_checker (
     (slice_kind_q == SLICE_PREAMBLE) && (slice_swap_q != $past(slice_swap_q)) |->
       (upper_ctrl_q == 4'hF) && (upper_data_q == 32'h0707_0707))
   else $error("lane switch dropped or repeated a non-idle half word");
+
+  // every joint reset clears the stamp toggle before the port side leaves it
+  logic [1:0] cleared_q;
+
+  always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      cleared_q <= '0;
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (!fifo_rd_in_reset[ch]) begin
+          cleared_q[ch] <= 1'b0;
+        end else if (stamp_clear_q[ch]) begin
+          cleared_q[ch] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_clear
+    a_stamp_cleared :
+    assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+      $fell(fifo_rd_in_reset[ch]) |-> cleared_q[ch])
+    else $error("joint reset ended without clearing the stamp toggle");
+  end
 
   c_lane4_start :
   cover property (@(posedge xgmii_clk) disable iff (!port_rst_n) start_lanes[4]);

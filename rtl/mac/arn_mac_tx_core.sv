@@ -40,9 +40,7 @@ module arn_mac_tx_core
   output logic               tx_joint_active
 );
 
-  localparam int TAG_LW       = $clog2(TAG_DEPTH + 1);
-  localparam int SETTLE       = 4;
-  localparam int SETTLE_W     = $clog2(SETTLE + 1);
+  localparam int TAG_LW = $clog2(TAG_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Write filter
@@ -153,28 +151,13 @@ module arn_mac_tx_core
   assign stamp_edge = stamp_sync ^ stamp_seen_q;
 
   // ---------------------------------------------------------------------------
-  // Stamp settling
+  // Stamp capture
   // ---------------------------------------------------------------------------
-  // A port reset clears the toggle in the port domain, which can look like
-  // one more edge here just before this side enters the joint reset. Each
-  // stamp is therefore held for a few cycles and passed on only if no joint
-  // reset has come meanwhile. SFDs on one line are far more than that apart.
-  logic [SETTLE_W-1:0] settle_q;
-  logic                held_q;
-
   always_ff @(posedge core_clk or negedge joint_rst_n) begin
     if (!joint_rst_n) begin
-      settle_q <= '0;
-      held_q   <= 1'b0;
+      stamp_valid <= 1'b0;
     end else begin
-      if (stamp_edge) begin
-        settle_q <= SETTLE_W'(SETTLE);
-        held_q   <= 1'b1;
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end else begin
-        held_q <= 1'b0;
-      end
+      stamp_valid <= stamp_edge;
     end
   end
 
@@ -184,7 +167,5 @@ module arn_mac_tx_core
       stamp_time <= tb_mac_tx_time;
     end
   end
-
-  assign stamp_valid = held_q && (settle_q == '0);
 
 endmodule

@@ -11,8 +11,7 @@ module arn_mac_tx_core_checker (
   input logic tag_push_ready,
   input logic tag_valid,
   input logic stamp_edge,
-  input logic stamp_valid,
-  input logic held_q
+  input logic stamp_valid
 );
 
   logic edge_had_tag_q;
@@ -41,10 +40,6 @@ module arn_mac_tx_core_checker (
     stamp_valid |-> edge_had_tag_q)
   else $error("transmit stamp without a queued tag");
 
-  a_stamps_apart :
-  assert property (@(posedge core_clk) disable iff (!joint_rst_n)
-    stamp_edge |-> !held_q)
-  else $error("transmit stamp edge while the previous one settles");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -158,7 +158,6 @@ module arn_port_mac
   rx_error_t        decode_gearbox_error;
   logic             decode_core_start_toggle;
   logic             decode_core_drop_toggle;
-  logic             gearbox_core_cut_toggle;
   logic             writer_room;
   logic             rx_fifo_wr_valid;
   logic             rx_fifo_wr_ready;
@@ -201,8 +200,7 @@ module arn_port_mac
     .fifo_wr_valid           (rx_fifo_wr_valid),
     .fifo_wr_ready           (rx_fifo_wr_ready),
     .fifo_wr_data            (rx_fifo_wr_data),
-    .fifo_wr_free            (rx_fifo_wr_free),
-    .gearbox_core_cut_toggle (gearbox_core_cut_toggle)
+    .fifo_wr_free            (rx_fifo_wr_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -250,7 +248,6 @@ module arn_port_mac
     .fifo_rd_data             (rx_fifo_rd_data),
     .decode_core_start_toggle (decode_core_start_toggle),
     .decode_core_drop_toggle  (decode_core_drop_toggle),
-    .gearbox_core_cut_toggle  (gearbox_core_cut_toggle),
     .tb_mac_rx_time           (tb_mac_rx_time),
     .mac_fwd_valid            (mac_fwd_valid[0]),
     .mac_fwd_word             (mac_fwd_word[0]),
@@ -358,6 +355,8 @@ module arn_port_mac
     .fifo_rd_data         (tx_fifo_rd_data),
     .fifo_rd_level        (tx_fifo_rd_level),
     .core_tx_frames_gray  (core_tx_frames_gray),
+    .fifo_rd_in_reset     (tx_rd_in_reset),
+    .fifo_wr_in_reset     (tx_wr_in_reset),
     .cfg_tx_enable        (cfg_tx_enable),
     .cfg_tx_threshold     (cfg_tx_threshold),
     .xgmii_txd            (xgmii_txd),

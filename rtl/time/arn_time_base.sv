@@ -50,8 +50,8 @@ module arn_time_base
   localparam logic [31:0] INC_FRAC_RESET = 32'h38E3_8E39;
 
   // Receive and transmit delays reset to zero until the MAC latency is known.
-  localparam logic [DELAY_W-1:0] RX_DELAY_RESET = '0;
-  localparam logic [DELAY_W-1:0] TX_DELAY_RESET = '0;
+  localparam logic [DELAY_W-1:0] RX_DELAY_RESET = DELAY_W'(10);
+  localparam logic [DELAY_W-1:0] TX_DELAY_RESET = DELAY_W'(6);
 
   typedef logic signed [SUM_W-1:0] sum_t;
 

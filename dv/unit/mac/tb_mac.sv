@@ -2,7 +2,9 @@
 // tb_mac.sv : port MAC unit testbench
 // =============================================================================
 
-// Models are updated with blocking assignments inside clocked blocks.
+// Models are updated with blocking assignments inside clocked blocks. Queue
+// variables of the monitors are kept at module level, because locals of an
+// inlined task would be built again in every cycle.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off ZERODLY */
 module tb_mac;
@@ -18,10 +20,17 @@ module tb_mac;
   localparam real         PPM_OFFSET    = 100.0;
   localparam int          SEED          = 7;
   localparam longint      WATCHDOG      = 64'd24_000_000;
-  localparam int          RX_LAT_MIN    = 6;
-  localparam int          RX_LAT_MAX    = 9;
-  localparam int          TX_LAT_MIN    = -2;
-  localparam int          TX_LAT_MAX    = 1;
+  localparam longint      CORE_PERIOD_PS = 2222;
+  // Receive latency from the XGMII edge that samples the SFD word to the core
+  // edge that captures the time: one XGMII cycle, then 2 to 3 core cycles.
+  localparam longint      RX_LAT_MIN_PS = 10_800;
+  localparam longint      RX_LAT_MAX_PS = 13_100;
+  // Transmit: start word leaving the FIFO to the edge that launches the SFD
+  // word, one XGMII cycle for a lane-0 start and two for lane 4, and the
+  // capture 2 to 3 core cycles after the start word left.
+  localparam longint      XGMII_PERIOD_PS = 6400;
+  localparam longint      TX_CAPTURE_MIN_PS = 4_400;
+  localparam longint      TX_CAPTURE_MAX_PS = 6_700;
   localparam logic [31:0] CRC_POLY      = 32'hEDB8_8320;
 
   localparam logic [REG_AW-1:0] ADDR_CONTROL       = 'h00;
@@ -127,17 +136,19 @@ module tb_mac;
     end
   end
 
-  always_comb begin
-    tb_mac_rx_time     = '0;
-    tb_mac_rx_time.ns  = 30'(cycle);
-    tb_mac_tx_time     = '0;
-    tb_mac_tx_time.ns  = 30'(cycle);
+  // The port times carry the time of the previous core edge in picoseconds,
+  // as the time base shows T(n-1) in cycle n. A captured value is therefore
+  // the ideal time base delay away from the SFD time.
+  always @(posedge core_clk) begin
+    tb_mac_rx_time <= 78'($time);
+    tb_mac_tx_time <= 78'($time);
   end
 
   // ---------------------------------------------------------------------------
   // Reference CRC, one bit at a time
   // ---------------------------------------------------------------------------
   function automatic logic [31:0] ref_fcs(bytes_t data, int count);
+    /*verilator no_inline_task*/
     logic [31:0] crc;
     logic        feedback;
     crc = 32'hFFFF_FFFF;
@@ -170,7 +181,7 @@ module tb_mac;
     int          max_len;
     bit          optional;
     int unsigned epoch;
-    longint      sfd_cycle;
+    longint      sfd_ps;
   } rx_expect_t;
 
   rx_expect_t  rx_expect [int];
@@ -214,7 +225,7 @@ module tb_mac;
     expect_entry.max_len     = rx_max_len;
     expect_entry.optional    = 1'b0;
     expect_entry.epoch       = loss_epoch;
-    expect_entry.sfd_cycle   = -1;
+    expect_entry.sfd_ps      = -1;
     if (kind == 2 || kind == 3) begin
       expect_entry.error = RX_CODING;
     end else if (total > rx_max_len) begin
@@ -261,11 +272,20 @@ module tb_mac;
   endtask
 
   // A short queue is padded with idles, which moves the stream position on.
+  int rx_sfd_pending;
+
   always @(posedge xgmii_clk) begin
     logic [63:0] data;
     logic [ 7:0] control;
     logic [8:0] lane_value;
     int         tag;
+    // the word driven at the last edge is sampled by the MAC at this one
+    if (rx_sfd_pending >= 0) begin
+      if (rx_expect.exists(rx_sfd_pending)) begin
+        rx_expect[rx_sfd_pending].sfd_ps = $time;
+      end
+      rx_sfd_pending = -1;
+    end
     if (rx_lanes.size() < 8) begin
       while ((rx_position % 8) != 0) begin
         rx_push(1'b1, 8'h07, TAG_NONE);
@@ -286,7 +306,7 @@ module tb_mac;
           rx_expect[tag - TAG_END].optional = 1'b1;
         end
       end else if (tag >= 0) begin
-        rx_expect[tag].sfd_cycle = cycle;
+        rx_sfd_pending = tag;
         if (loss_active) begin
           rx_expect[tag].optional = 1'b1;
         end
@@ -303,15 +323,18 @@ module tb_mac;
   int          rx_ready_percent;
   bytes_t      rx_frame;
   bit          rx_open;
-  longint      rx_frame_ts;
+  longint      rx_frame_ts;   // picoseconds
   int          rx_received;
   int          rx_good;
   int          rx_skipped;
   int          rx_cut;
+  int          rx_abort_cut;
   int          rx_overflow_pulses;
   int          rx_abort_words;
-  int          rx_lat_min;
-  int          rx_lat_max;
+  longint      rx_delay_min;
+  longint      rx_delay_max;
+  longint      rx_delay_sum;
+  longint      rx_delay_count;
   int          rx_lane_starts [2];
 
   always @(posedge core_clk) begin
@@ -342,7 +365,7 @@ module tb_mac;
           fail("start word inside an open frame");
         end
         rx_open     = 1'b1;
-        rx_frame_ts = longint'(mac_fwd_ts[0].ns);
+        rx_frame_ts = longint'(mac_fwd_ts[0]);
         rx_frame.delete();
       end else if (!rx_open) begin
         fail("word outside a frame");
@@ -364,13 +387,15 @@ module tb_mac;
   end
 
   function automatic int frame_id(bytes_t data);
+    /*verilator no_inline_task*/
     return {data[3], data[2], data[1], data[0]};
   endfunction
 
+  rx_expect_t rx_check_entry;
+
   task automatic rx_check(rx_error_t error);
     int          id;
-    rx_expect_t  expect_entry;
-    int          latency;
+    longint      delay;
     bit          match;
     rx_received++;
     forever begin
@@ -378,10 +403,10 @@ module tb_mac;
         fail($sformatf("phantom frame of %0d bytes, error %0d", rx_frame.size(), error));
       end
       id           = rx_order[0];
-      expect_entry = rx_expect[id];
-      match = (rx_frame.size() >= 4) && (expect_entry.payload_len >= 4) &&
-              (frame_id(rx_frame) == frame_id(expect_entry.frame_bytes));
-      if (match || !expect_entry.optional || (rx_frame.size() < 4)) begin
+      rx_check_entry = rx_expect[id];
+      match = (rx_frame.size() >= 4) && (rx_check_entry.payload_len >= 4) &&
+              (frame_id(rx_frame) == frame_id(rx_check_entry.frame_bytes));
+      if (match || !rx_check_entry.optional || (rx_frame.size() < 4)) begin
         break;
       end
       rx_skipped++;
@@ -392,46 +417,50 @@ module tb_mac;
     rx_expect.delete(id);
 
     if (error == RX_OK) begin
-      if (expect_entry.error != RX_OK) begin
-        fail($sformatf("frame %0d accepted as good, expected error %0d", id, expect_entry.error));
+      if (rx_check_entry.error != RX_OK) begin
+        fail($sformatf("frame %0d accepted as good, expected error %0d", id, rx_check_entry.error));
       end
-      if (rx_frame.size() != expect_entry.payload_len) begin
+      if (rx_frame.size() != rx_check_entry.payload_len) begin
         fail($sformatf("frame %0d has %0d bytes, expected %0d", id, rx_frame.size(),
-                       expect_entry.payload_len));
+                       rx_check_entry.payload_len));
       end
       rx_good++;
-    end else if (error == RX_ABORT && expect_entry.optional) begin
+    end else if (error == RX_OVERFLOW && rx_check_entry.optional) begin
       rx_cut++;
-    end else if (error != expect_entry.error) begin
-      fail($sformatf("frame %0d error %0d, expected %0d", id, error, expect_entry.error));
+    end else if (error == RX_ABORT && rx_check_entry.optional) begin
+      rx_abort_cut++;
+    end else if (error != rx_check_entry.error) begin
+      fail($sformatf("frame %0d error %0d, expected %0d", id, error, rx_check_entry.error));
     end
-    if (error == RX_OVERSIZE && rx_frame.size() > expect_entry.max_len) begin
+    if (error == RX_OVERSIZE && rx_frame.size() > rx_check_entry.max_len) begin
       fail($sformatf("oversized frame %0d wrote %0d bytes", id, rx_frame.size()));
     end
     // The closing word of a cut frame carries one byte of no value, and so
     // does the only word of an errored frame that ended within 5 bytes.
-    if (error == RX_ABORT || (error != RX_OK && rx_frame.size() == 1)) begin
+    if (error == RX_ABORT || error == RX_OVERFLOW || (error != RX_OK && rx_frame.size() == 1)) begin
       void'(rx_frame.pop_back());
     end
     begin
       for (int i = 0; i < rx_frame.size(); i++) begin
-        if (i >= expect_entry.frame_bytes.size() || rx_frame[i] != expect_entry.frame_bytes[i]) begin
-          if (!(error != RX_OK && expect_entry.payload_len < 4)) begin
+        if (i >= rx_check_entry.frame_bytes.size() || rx_frame[i] != rx_check_entry.frame_bytes[i]) begin
+          if (!(error != RX_OK && rx_check_entry.payload_len < 4)) begin
             fail($sformatf("frame %0d byte %0d differs: error %0d, expected %0d, %0d of %0d bytes",
-                           id, i, error, expect_entry.error, rx_frame.size(),
-                           expect_entry.frame_bytes.size()));
+                           id, i, error, rx_check_entry.error, rx_frame.size(),
+                           rx_check_entry.frame_bytes.size()));
           end
         end
       end
     end
 
-    // timestamp pairing
-    latency = int'(rx_frame_ts - expect_entry.sfd_cycle);
-    if (latency < RX_LAT_MIN || latency > RX_LAT_MAX) begin
-      fail($sformatf("frame %0d timestamp %0d cycles from its SFD", id, latency));
+    // timestamp pairing and receive latency
+    delay = rx_frame_ts - rx_check_entry.sfd_ps;
+    if (delay + CORE_PERIOD_PS < RX_LAT_MIN_PS || delay + CORE_PERIOD_PS > RX_LAT_MAX_PS) begin
+      fail($sformatf("frame %0d captured %0d ps after its SFD", id, delay + CORE_PERIOD_PS));
     end
-    if (latency < rx_lat_min) rx_lat_min = latency;
-    if (latency > rx_lat_max) rx_lat_max = latency;
+    if (delay < rx_delay_min) rx_delay_min = delay;
+    if (delay > rx_delay_max) rx_delay_max = delay;
+    rx_delay_sum += delay;
+    rx_delay_count++;
   endtask
 
   // ===========================================================================
@@ -516,8 +545,56 @@ module tb_mac;
   typedef struct {
     logic [7:0] tag;
     longint     start_cycle;
+    longint     pop_ps;
+    longint     sfd_ps;
+    int         lane;
     bit         optional;
   } tx_stamp_expect_t;
+
+  // Start words leaving the transmit FIFOs, taken from the FIFO read side.
+  // Each start on the line belongs to the oldest of them.
+  typedef struct {
+    bit         ts_request;
+    logic [7:0] tag;
+    longint     pop_ps;
+  } tx_pop_t;
+
+  tx_pop_t tx_popped [$];
+  tx_pop_t tx_line_pop;
+
+  longint tx_stamp_pop_ps [2];
+
+  always @(posedge xgmii_clk) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (xgmii_rst_n && u_dut.tx_fifo_rd_valid[ch] && u_dut.tx_fifo_rd_ready[ch] &&
+          u_dut.tx_fifo_rd_data[ch].start) begin
+        tx_popped.push_back('{ts_request: u_dut.tx_fifo_rd_data[ch].ts_request,
+                              tag: u_dut.tx_fifo_rd_data[ch].ts_tag, pop_ps: $time});
+        if (u_dut.tx_fifo_rd_data[ch].ts_request) begin
+          tx_stamp_pop_ps[ch] = $time;
+        end
+      end
+    end
+  end
+
+  // A stamp toggle may change only when a start word with ts_request leaves
+  // its FIFO, or while the core side is held in the joint reset. Any other
+  // change would reach the core as a stamp without a frame.
+  logic [1:0] tx_toggle_last;
+  int         tx_toggle_clears;
+
+  always @(u_dut.tx_core_stamp_toggle) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (u_dut.tx_core_stamp_toggle[ch] !== tx_toggle_last[ch] && cycle > 10) begin
+        if (!u_dut.tx_core_joint_rst_n[ch]) begin
+          tx_toggle_clears++;
+        end else if (tx_stamp_pop_ps[ch] != $time) begin
+          fail($sformatf("stamp toggle %0d changed without a start word", ch));
+        end
+      end
+    end
+    tx_toggle_last = u_dut.tx_core_stamp_toggle;
+  end
 
   bytes_t           tx_frame;
   bit               tx_in_frame;
@@ -538,26 +615,32 @@ module tb_mac;
   int               tx_lane_starts [2];
   tx_stamp_expect_t tx_stamp_expect [$];
   int               tx_stamps;
-  int               tx_lat_min;
-  int               tx_lat_max;
+  longint           tx_delay_min [2];
+  longint           tx_delay_max [2];
+  longint           tx_delay_sum [2];
+  longint           tx_delay_count [2];
+  longint           tx_sfd_ps;
+  int               tx_start_lane;
+  longint           xgmii_last_edge_ps;
+
+  tx_expect_t tx_done_entry;
+  bytes_t     tx_done_payload;
 
   task automatic tx_frame_done();
     int         id;
     int         channel;
-    tx_expect_t expect_entry;
     logic [31:0] fcs;
-    bytes_t     payload;
     if (tx_frame.size() < 8) begin
       fail("transmitted frame shorter than its FCS");
     end
-    payload = tx_frame[0 : tx_frame.size() - 5];
+    tx_done_payload = tx_frame[0 : tx_frame.size() - 5];
     fcs = {tx_frame[tx_frame.size() - 1], tx_frame[tx_frame.size() - 2],
            tx_frame[tx_frame.size() - 3], tx_frame[tx_frame.size() - 4]};
-    if (fcs != ref_fcs(payload, payload.size())) begin
+    if (fcs != ref_fcs(tx_done_payload, tx_done_payload.size())) begin
       fail("transmitted FCS wrong");
     end
-    id      = frame_id(payload);
-    channel = int'(payload[4]);
+    id      = frame_id(tx_done_payload);
+    channel = int'(tx_done_payload[4]);
     if (channel > 1) begin
       fail("transmitted frame with an unknown channel");
     end
@@ -574,25 +657,31 @@ module tb_mac;
       fail($sformatf("transmit frame %0d out of order, expected %0d", id, tx_order[channel][0]));
     end
     void'(tx_order[channel].pop_front());
-    expect_entry = tx_expect[id];
+    tx_done_entry = tx_expect[id];
     tx_expect.delete(id);
-    if (payload.size() != expect_entry.payload.size()) begin
-      fail($sformatf("transmit frame %0d has %0d bytes, expected %0d", id, payload.size(),
-                     expect_entry.payload.size()));
+    if (tx_done_payload.size() != tx_done_entry.payload.size()) begin
+      fail($sformatf("transmit frame %0d has %0d bytes, expected %0d", id, tx_done_payload.size(),
+                     tx_done_entry.payload.size()));
     end
-    foreach (payload[i]) begin
-      if (payload[i] != expect_entry.payload[i]) begin
+    foreach (tx_done_payload[i]) begin
+      if (tx_done_payload[i] != tx_done_entry.payload[i]) begin
         fail($sformatf("transmit frame %0d byte %0d differs", id, i));
       end
     end
     if (trace_on) begin
       $display("[%0d] frame %0d channel %0d tag %0d stamp %0d optional %0d start %0d", cycle, id,
-               channel, expect_entry.tag, expect_entry.ts_request, expect_entry.optional,
+               channel, tx_done_entry.tag, tx_done_entry.ts_request, tx_done_entry.optional,
                tx_start_cycle);
     end
-    if (expect_entry.ts_request) begin
-      tx_stamp_expect.push_back('{tag: expect_entry.tag, start_cycle: tx_start_cycle,
-                                  optional: expect_entry.optional});
+    if (tx_line_pop.ts_request != tx_done_entry.ts_request ||
+        (tx_done_entry.ts_request && tx_line_pop.tag != tx_done_entry.tag)) begin
+      fail($sformatf("transmit frame %0d left the FIFO with request %0d tag %0d", id,
+                     tx_line_pop.ts_request, tx_line_pop.tag));
+    end
+    if (tx_done_entry.ts_request) begin
+      tx_stamp_expect.push_back('{tag: tx_done_entry.tag, start_cycle: tx_start_cycle,
+                                  pop_ps: tx_line_pop.pop_ps, sfd_ps: tx_sfd_ps,
+                                  lane: tx_start_lane, optional: tx_done_entry.optional});
       tx_stamp_match();
     end
     tx_good++;
@@ -627,9 +716,14 @@ module tb_mac;
               if (gap > tx_gap_max) tx_gap_max = gap;
             end
           end
+          if (tx_popped.size() == 0) begin
+            fail("start character without a start word taken from a FIFO");
+          end
+          tx_line_pop       = tx_popped.pop_front();
           tx_in_frame       = 1'b1;
           tx_preamble_count = 0;
           tx_start_cycle    = cycle;
+          tx_start_lane     = lane;
           tx_frame.delete();
         end else if (tx_after_error && control && value == 8'hFD) begin
           tx_after_error = 1'b0;
@@ -641,6 +735,10 @@ module tb_mac;
       end else if (tx_preamble_count < 7) begin
         if (control || value != ((tx_preamble_count == 6) ? 8'hD5 : 8'h55)) begin
           fail("bad preamble or SFD");
+        end
+        // the word sampled here was launched at the previous edge
+        if (tx_preamble_count == 6) begin
+          tx_sfd_ps = xgmii_last_edge_ps;
         end
         tx_preamble_count++;
       end else if (!control) begin
@@ -664,24 +762,30 @@ module tb_mac;
       end
       tx_byte_position++;
     end
+    xgmii_last_edge_ps = $time;
   end
 
-  // a port reset cuts the line
+  // A port reset cuts the line, and start words already taken from a FIFO
+  // never reach it.
   always @(negedge xgmii_rst_n) begin
     if (tx_in_frame) begin
       tx_note_cut();
     end
+    foreach (tx_popped[i]) begin
+      if (tx_popped[i].ts_request) begin
+        tx_cut_tags[int'(tx_popped[i].tag)] = 1;
+      end
+    end
+    tx_popped.delete();
     tx_in_frame  = 1'b0;
     tx_after_end = 1'b0;
   end
 
-  // A frame cut on the line by a reset may still have been stamped at its
-  // start. Its tag is known when its first bytes were seen, and otherwise it
-  // may be any pending frame of a loss window. A frame that never reached
-  // the line must never be stamped.
+  // A frame cut by a reset after its start word left the FIFO may still be
+  // stamped. Its tag is known from the FIFO read side. No other frame may
+  // ever be stamped.
   int tx_cut_stamps;
   int tx_cut_tags [int];
-  int tx_cut_unknown;
 
   function automatic void tx_skip(int channel);
     int id;
@@ -699,29 +803,12 @@ module tb_mac;
       tx_cut_tags.delete(int'(tag));
       return 1'b1;
     end
-    if (tx_cut_unknown > 0) begin
-      for (int ch = 0; ch < 2; ch++) begin
-        foreach (tx_order[ch][i]) begin
-          if (tx_expect[tx_order[ch][i]].tag == tag && tx_expect[tx_order[ch][i]].optional &&
-              tx_expect[tx_order[ch][i]].ts_request) begin
-            tx_cut_unknown--;
-            return 1'b1;
-          end
-        end
-      end
-    end
     return 1'b0;
   endfunction
 
   function automatic void tx_note_cut();
-    int id;
-    if (tx_preamble_count == 7 && tx_frame.size() >= 5) begin
-      id = frame_id(tx_frame);
-      if (tx_expect.exists(id) && tx_expect[id].ts_request) begin
-        tx_cut_tags[int'(tx_expect[id].tag)] = 1;
-      end
-    end else begin
-      tx_cut_unknown++;
+    if (tx_line_pop.ts_request) begin
+      tx_cut_tags[int'(tx_line_pop.tag)] = 1;
     end
   endfunction
 
@@ -729,21 +816,34 @@ module tb_mac;
   // frame has left the line.
   typedef struct {
     logic [7:0] tag;
-    longint     time_ns;
+    longint     time_ps;
   } tx_stamp_got_t;
 
   tx_stamp_got_t tx_stamp_got [$];
 
   function automatic void tx_stamp_match();
-    int latency;
+    longint capture;
+    longint pipe;
+    longint delay;
+    int     lane;
     while (tx_stamp_got.size() > 0) begin
       if (tx_stamp_expect.size() > 0 && tx_stamp_expect[0].tag == tx_stamp_got[0].tag) begin
-        latency = int'(tx_stamp_got[0].time_ns - tx_stamp_expect[0].start_cycle);
-        if (latency < TX_LAT_MIN || latency > TX_LAT_MAX) begin
-          fail($sformatf("transmit timestamp %0d cycles from the start", latency));
+        lane    = tx_stamp_expect[0].lane / 4;
+        capture = tx_stamp_got[0].time_ps + CORE_PERIOD_PS - tx_stamp_expect[0].pop_ps;
+        pipe    = tx_stamp_expect[0].sfd_ps - tx_stamp_expect[0].pop_ps;
+        delay   = tx_stamp_expect[0].sfd_ps - tx_stamp_got[0].time_ps;
+        if (capture < TX_CAPTURE_MIN_PS || capture > TX_CAPTURE_MAX_PS) begin
+          fail($sformatf("transmit time captured %0d ps after the start word left", capture));
         end
-        if (latency < tx_lat_min) tx_lat_min = latency;
-        if (latency > tx_lat_max) tx_lat_max = latency;
+        if (pipe < XGMII_PERIOD_PS * (longint'(lane) + 1) - 2 ||
+            pipe > XGMII_PERIOD_PS * (longint'(lane) + 1) + 2) begin
+          fail($sformatf("SFD of a lane-%0d start launched %0d ps after the start word left",
+                         4 * lane, pipe));
+        end
+        if (delay < tx_delay_min[lane]) tx_delay_min[lane] = delay;
+        if (delay > tx_delay_max[lane]) tx_delay_max[lane] = delay;
+        tx_delay_sum[lane] += delay;
+        tx_delay_count[lane]++;
         void'(tx_stamp_expect.pop_front());
         void'(tx_stamp_got.pop_front());
         tx_stamps++;
@@ -773,7 +873,7 @@ module tb_mac;
                  (tx_stamp_expect.size() != 0) ? int'(tx_stamp_expect[0].tag) : -1);
       end
       tx_stamp_got.push_back('{tag: mac_mgmt_tx_ts.tag,
-                               time_ns: longint'(mac_mgmt_tx_ts.timestamp.ns)});
+                               time_ps: longint'(mac_mgmt_tx_ts.timestamp)});
       tx_stamp_match();
     end
   end
@@ -913,7 +1013,6 @@ module tb_mac;
     wait_core(200);
     tx_stamp_match();
     tx_cut_tags.delete();
-    tx_cut_unknown = 0;
   endtask
 
   task automatic tx_random(int frames, int max_length);
@@ -938,6 +1037,7 @@ module tb_mac;
     int          pulses_before;
     int          skipped_before;
     int          cut_before;
+    int          abort_before;
     int          drops_before;
     int          length_step;
 
@@ -959,10 +1059,13 @@ module tb_mac;
     mgmt_mac_req         = '0;
     mgmt_mac_tx_ts_ready = 1'b0;
     rx_ready_percent     = 100;
+    rx_sfd_pending       = -1;
     tx_write_percent     = 80;
     rx_max_len           = MAX_FRAME_BYTES;
-    rx_lat_min           = 1 << 30;
-    tx_lat_min           = 1 << 30;
+    rx_delay_min         = 64'd1 << 40;
+    rx_delay_max         = -(64'd1 << 40);
+    tx_delay_min         = '{2{64'd1 << 40}};
+    tx_delay_max         = '{2{-(64'd1 << 40)}};
     tx_gap_min           = 1 << 30;
     rx_position          = 0;
     #1;
@@ -1006,8 +1109,9 @@ module tb_mac;
             xgmii_half_ps = XGMII_HALF_PS * (1.0 - PPM_OFFSET * 1.0e-6);
           end
           rx_send_good(total, $urandom_range(12, 5));
-          while (rx_lanes.size() > 20000) begin
-            @(posedge xgmii_clk);
+          // sleep while the queue drains, waking once rather than every cycle
+          if (rx_lanes.size() > 20000) begin
+            #((longint'(rx_lanes.size()) - 12000) / 8 * 6400);
           end
         end
       end
@@ -1093,6 +1197,7 @@ module tb_mac;
     pulses_before  = rx_overflow_pulses;
     skipped_before = rx_skipped;
     cut_before     = rx_cut;
+    abort_before   = rx_abort_cut;
     loss_begin();
     fork
       begin
@@ -1113,10 +1218,14 @@ module tb_mac;
     wait_rx_drained();
     loss_end();
     wait_core(50);
-    if (rx_overflow_pulses - pulses_before != (rx_skipped - skipped_before) + (rx_cut - cut_before)) begin
-      fail($sformatf("overflow pulses %0d, frames refused %0d and cut %0d",
+    // Only frames refused whole give a pulse. Cut frames carry RX_OVERFLOW.
+    if (rx_overflow_pulses - pulses_before != rx_skipped - skipped_before) begin
+      fail($sformatf("overflow pulses %0d, frames refused %0d, cut %0d",
                      rx_overflow_pulses - pulses_before, rx_skipped - skipped_before,
                      rx_cut - cut_before));
+    end
+    if (rx_abort_cut != abort_before) begin
+      fail("frame ended with RX_ABORT without a reset");
     end
     if (rx_skipped - skipped_before == 0 || rx_cut - cut_before == 0) begin
       fail("FIFO full case neither refused nor cut a frame");
@@ -1192,8 +1301,11 @@ module tb_mac;
       wait_tx_drained();
     end
     rx_ready_percent = 100;
-    $display("case port_reset: %0d receive frames cut, %0d skipped, %0d transmit frames skipped",
-             rx_cut, rx_skipped, tx_skipped);
+    if (rx_abort_cut == 0) begin
+      fail("no receive frame was closed with RX_ABORT by a port reset");
+    end
+    $display("case port_reset: %0d receive frames aborted, %0d cut, %0d skipped, %0d transmit frames skipped",
+             rx_abort_cut, rx_cut, rx_skipped, tx_skipped);
 
     // -------------------------------------------------------------------------
     // Core reset alone, mid-frame in both directions
@@ -1266,10 +1378,20 @@ module tb_mac;
     if (tx_stamp_got.size() != 0) begin
       fail($sformatf("%0d transmit timestamps without a frame", tx_stamp_got.size()));
     end
-    $display("receive: %0d frames, %0d good, latency %0d to %0d cycles, starts lane 0/4 %0d/%0d",
-             rx_received, rx_good, rx_lat_min, rx_lat_max, rx_lane_starts[0], rx_lane_starts[1]);
-    $display("transmit: %0d frames, %0d stamps, latency %0d to %0d, starts lane 0/4 %0d/%0d",
-             tx_good, tx_stamps, tx_lat_min, tx_lat_max, tx_lane_starts[0], tx_lane_starts[1]);
+    $display("receive: %0d frames, %0d good, starts lane 0/4 %0d/%0d", rx_received, rx_good,
+             rx_lane_starts[0], rx_lane_starts[1]);
+    $display("receive latency SFD edge to capture edge: %0d to %0d ps, mean %0d ps over %0d frames",
+             rx_delay_min + CORE_PERIOD_PS, rx_delay_max + CORE_PERIOD_PS,
+             rx_delay_sum / rx_delay_count + CORE_PERIOD_PS, rx_delay_count);
+    $display("receive delay for the time base: %0d to %0d ps, mean %0d ps", rx_delay_min,
+             rx_delay_max, rx_delay_sum / rx_delay_count);
+    $display("transmit: %0d frames, %0d stamps, starts lane 0/4 %0d/%0d", tx_good, tx_stamps,
+             tx_lane_starts[0], tx_lane_starts[1]);
+    for (int lane = 0; lane < 2; lane++) begin
+      $display("transmit delay for the time base, lane %0d: %0d to %0d ps, mean %0d ps over %0d stamps",
+               4 * lane, tx_delay_min[lane], tx_delay_max[lane],
+               tx_delay_sum[lane] / tx_delay_count[lane], tx_delay_count[lane]);
+    end
     $display("PASS");
     $finish;
   end

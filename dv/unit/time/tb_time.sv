@@ -145,8 +145,8 @@ module tb_time;
     m_offset_sec   = 0;
     m_offset_ns    = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      m_rx_delay[p] = 0;
-      m_tx_delay[p] = 0;
+      m_rx_delay[p] = 10;
+      m_tx_delay[p] = 6;
       m_rx_time[p]  = '0;
       m_tx_time[p]  = '0;
     end
