@@ -39,15 +39,24 @@ bank and the link RAM are written one cycle after the request, and
 2.1 Allocation bank
 -------------------
 
-The allocation bank is the bank with the most free cells, among the banks whose
-stack cache holds at least two cells. Ties go to the first bank at or after a
-rotation pointer, which moves past the bank used by each allocation. The choice
-is registered, so it is made on the free counts of the previous cycle. In that
-cycle the chosen bank can lose one cell and any other bank can gain two, so the
-following bound holds.
+The allocation bank is the bank with the most free cells, among the banks
+that are ready. Ties go to the first bank at or after a rotation pointer, which
+moves past the bank used by each allocation. The choice is registered, so it is
+made on the free counts of the previous cycle. A bank is ready when its stack
+cache will still hold a cell after the pop of the current cycle, or when a fill
+from its stack RAM is on its way. In the cycle of the choice the chosen bank can
+lose one cell and any other bank can gain two, so the following bound holds.
 
 At every allocation, the chosen bank has at most three cells more in use than
-any other bank whose cache held two or more cells in the previous cycle.
+any other bank that was ready in the previous cycle.
+
+A write in cycle ``t`` finds a cached cell whenever a cell was free at the
+start of cycle ``t - 1`` besides the one taken in that cycle, down to the last
+free cell of the buffer. A cell freed in cycle ``t - 1`` can be allocated from
+cycle ``t + 1``. Admission keeps two cells out of the shared pool, so that
+while every channel stays within its in-flight allowance at least two cells
+are always free and no write finds an empty cache. The unit test takes the
+buffer down to its last free cell with back-to-back writes (``make unit-bm``).
 
 A bank's use grows only by allocation, so cells that wait in the buffer for a
 long time are spread evenly over the banks whatever the mix of waiting and
@@ -110,22 +119,23 @@ The descriptor test passes when ``DRU(q) < DR(q)``, or when ``DSU(q) < TD`` and
 
 The quantities are defined in the following table.
 
-=========== ================================================================
-Symbol      Meaning
-=========== ================================================================
-``R``       cell reservation of the queue (``QUEUE_CELL_RESERVE``)
-``RU, SU``  cells of the queue charged to its reservation and to the shared pool
-``DR``      descriptor reservation of the queue (``QUEUE_DESC_RESERVE``)
-``DRU, DSU`` descriptors of the queue charged to its reservation and to the shared pool
-``P``       ``NUM_CELLS - NUM_CHANNELS - sum(CHANNEL_ALLOWANCE) - sum(R)`` (``SHARED_POOL``)
-``S``       sum of ``SU`` over all queues (``SHARED_USED``)
-``L``       cells handed to the release engine and not yet freed (``RELEASE_PENDING``)
-``F``       ``P - S - L``, less ``N x C`` of the frame decided in the previous cycle if it charged the pool
-``T``       ``F`` shifted left by ``THRESHOLD_SHIFT``, or right when it is negative, zero when ``F <= 0``
-``DP``      ``NUM_DESC - sum(DR)`` (``DESC_POOL``)
-``FD``      ``DP`` less the descriptors charged to the shared pool, less ``C`` of the previous frame if it charged the pool
-``TD``      ``FD`` shifted as ``T``
-=========== ================================================================
+============== ================================================================
+Symbol         Meaning
+============== ================================================================
+``R``          cell reservation of the queue (``QUEUE_CELL_RESERVE``)
+``RU, SU``     cells of the queue charged to its reservation and to the shared pool
+``DR``         descriptor reservation of the queue (``QUEUE_DESC_RESERVE``)
+``DRU, DSU``   descriptors of the queue charged to its reservation and to the shared pool
+``P``          ``NUM_CELLS - NUM_CHANNELS - sum(CHANNEL_ALLOWANCE) - sum(R)`` (``SHARED_POOL``)
+``S``          sum of ``SU`` over all queues (``SHARED_USED``)
+``L``          cells handed to the release engine and not yet freed (``RELEASE_PENDING``)
+``D``          cells of copies that have left and whose reference count decision is pending (section 4.1)
+``F``          ``P - S - L - D - 2``, less ``N x C`` of the frame decided in the previous cycle if it charged the pool
+``T``          ``F`` shifted left by ``THRESHOLD_SHIFT``, or right when it is negative, zero when ``F <= 0``
+``DP``         ``NUM_DESC - sum(DR)`` (``DESC_POOL``)
+``FD``         ``DP`` less the descriptors charged to the shared pool, less ``C`` of the previous frame if it charged the pool
+``TD``         ``FD`` shifted as ``T``
+============== ================================================================
 
 A copy whose queue has room for all ``N`` cells and a descriptor in its
 reservations is therefore admitted whatever the other traffic does.
@@ -169,15 +179,53 @@ the departed count equal the admitted count hands the frame (head, cells) to the
 release engine. A discard job counts as a copy that was read. A sole copy that
 is discarded goes to the release engine directly.
 
+4.1 Reference counts
+--------------------
+
+The count of copies still to leave is kept per head cell in four one-port RAM
+banks of ``BANK_CELLS`` entries, chosen by the bank of the head cell. Admission
+sets the count of a frame with two or more admitted copies. A copy leaving
+the reader that is a multicast copy or a discard enters a decrement FIFO of 8
+entries. A multicast decrement reads the count in one cycle, decides in the
+next, and writes the count less one back unless it was the last copy. A
+discarded sole copy needs no read. Every entry of the FIFO holds a release
+credit of the reader (section 5), so the FIFO never overflows.
+
+Each bank takes one access a cycle, in the following order of priority: the
+init sweep, a set from admission, the write-back of a decrement, the read of a
+decrement. A set therefore always proceeds, and a decrement that meets a set
+on its bank waits, as a held write-back or as a read left in the FIFO. Only one
+write-back can be held, because no read is issued while one is. Two copies of
+one frame leaving one after the other are spaced by the write-back, so no
+forwarding is needed. A count of zero at a read is an error caught by the
+bound checker.
+
+While the decision is pending, the copy's charge has already left its queue.
+Its cells are counted in ``D`` from the cycle its charge is returned until the
+release engine takes them or the count shows that other copies remain, so the
+shared pool never counts fewer cells than are in use.
+
+4.2 Release engine
+------------------
+
 The release engine loads chains from two FIFOs, one of 32 entries for frames
 from admission and one of 8 entries for frames from the reader, taking them in
 turn while both wait. It keeps eight chains in flight. In each cycle it frees
 the current cell of one ready chain, and of a second chain when the reader frees
 nothing in that cycle, and reads the link RAM for the chain's next cell. A chain
-is ready again two cycles after its link read. Admission cannot be held back,
-so its FIFO relies on the engine keeping up with the write rate. The reader
-starts a multicast last cell or a discard only while it holds a credit for the
-reader FIFO.
+is ready again two cycles after its link read. The reader starts a multicast
+last cell or a discard only while it holds one of 8 release credits. A credit
+returns when the reference count decides that other copies remain, or when the
+release engine takes the frame from the reader FIFO.
+
+Admission cannot be held back, so the admission FIFO has no backpressure. It
+is safe while completion records follow the writes of their frames, so that
+the cells handed over from admission arrive at no more than one cell a cycle on
+average, which the engine frees at the same rate or faster. The minimum frame
+case (every 60-byte frame dropped at the full write rate) holds at most 8 cells
+waiting in the unit test (``make unit-bm``). Records held back and then
+delivered one a cycle, faster than their frames could have been written, can
+overflow it, which the bound checker reports.
 
 5 Reader
 ========
@@ -199,8 +247,13 @@ frame, with ``delta`` of +4 for ``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for
 ``RTAG_INSERT`` and -6 for ``RTAG_STRIP``.
 
 Among the eligible port channels the one with the largest ``tx_free - pending``
-is served, the lower channel number on a tie. The CPU channel is served only
-when no port channel is eligible. A discard job takes the read slot without a
+is served, the lower channel number on a tie. The CPU channel is served when no
+port channel is eligible, and ahead of the port channels when it has waited 31
+cycles with a job and room since it was last served. It therefore gets at least
+one read in every 32 cycles while it has a job and room, delayed only while a
+write takes the bank of its next cell or by the idle cycle kept for a tail
+word. Under full port load the unit test sees a CPU word at least every 36
+cycles (``make unit-bm``). A discard job takes the read slot without a
 read. A read issued in cycle ``t`` returns its next pointer in cycle ``t+1``,
 so the channel is eligible again in cycle ``t+2``, when the word appears on
 ``bm_edit_valid``. After the last cell of a frame whose edit adds a word, or
@@ -214,7 +267,7 @@ the job arrives.
 6 Initialisation
 ================
 
-After reset the unit clears the departed-copy RAM, one entry a cycle, and fills
+After reset the unit clears the reference count banks, one entry a cycle, and fills
 the four free stacks in parallel, two cells a cycle. Then every channel takes
 its first cell, one channel a cycle. ``bm_init_done`` is high after exactly
 ``NUM_CELLS + NUM_CHANNELS`` rising clock edges after the reset is released.
@@ -226,19 +279,20 @@ No write may arrive before.
 The outcome wherever two requests meet on one resource is given in the
 following table.
 
-=============================================== ===================================================
-Requests                                        Outcome
-=============================================== ===================================================
-Write and read on one data bank                 Never issued together. The reader skips a channel whose next cell is in the written bank, and the write proceeds.
-Write and release read on one link RAM bank     The write proceeds, and the engine frees a chain in another bank or a last cell, which needs no read.
-Pop and pushes on one free stack                All take effect in the same cycle.
-Reader free and release frees                   The reader's free takes stack port 0, and a second release free uses it only when the reader has none.
-Two frames to one queue in consecutive cycles   The second decision sees the queue charges of the first. The first frame's shared bound is held back from ``F`` and ``FD`` until the pool sums include it.
-Admission and a copy leaving one queue          The decision uses the counts before the leave, and both apply in the same cycle.
-Two copies of a frame leaving in consecutive cycles  The departed count of the first is forwarded to the second.
-Admission drop and reader release               Separate FIFOs, loaded in turn while both wait.
-Reservation or allowance written under traffic  Applies to the next decision. ``SHARED_POOL`` moves by the difference, and charges already made stay where they are.
-=============================================== ===================================================
+===================================================== ===================================================
+Requests                                              Outcome
+===================================================== ===================================================
+Write and read on one data bank                       Never issued together. The reader skips a channel whose next cell is in the written bank, and the write proceeds.
+Write and release read on one link RAM bank           The write proceeds, and the engine frees a chain in another bank or a last cell, which needs no read.
+Pop and pushes on one free stack                      All take effect in the same cycle.
+Reader free and release frees                         The reader's free takes stack port 0, and a second release free uses it only when the reader has none.
+Two frames to one queue in consecutive cycles         The second decision sees the queue charges of the first. The first frame's shared bound is held back from ``F`` and ``FD`` until the pool sums include it.
+Admission and a copy leaving one queue                The decision uses the counts before the leave, and both apply in the same cycle.
+Count set and decrement on one count bank             The set proceeds. The decrement's write-back is held, or its read waits in the decrement FIFO.
+Two copies of a frame leaving in consecutive cycles   The second read waits for the write-back of the first.
+Admission drop and reader release                     Separate FIFOs, loaded in turn while both wait.
+Reservation or allowance written under traffic        Applies to the next decision. ``SHARED_POOL`` moves by the difference, and charges already made stay where they are.
+===================================================== ===================================================
 
 8 Registers
 ===========

@@ -25,6 +25,7 @@ module arn_bm_admission
 
   // returns
   input  cell_count_t                            rel_adm_pending,
+  input  cell_count_t                            ref_adm_deciding,
   input  logic                                   ref_adm_uncharge_valid,
   input  uncharge_t                              ref_adm_uncharge,
   input  logic                                   rd_adm_desc_free_valid,
@@ -140,9 +141,12 @@ module arn_bm_admission
   assign cells_s1 = rec_s1.cells;
 
   // The frame decided in the previous cycle is not yet in the shared sums,
-  // so its bound is held back from the free space.
+  // so its bound is held back from the free space. Cells of copies that have
+  // left and may still go to release count as used, and a margin covers the
+  // cycle a freed cell waits before it can be allocated.
   always_comb begin
-    free_shared = regs_adm_pool - shared_used_q - pool_t'(rel_adm_pending);
+    free_shared = regs_adm_pool - shared_used_q - pool_t'(rel_adm_pending)
+                - pool_t'(ref_adm_deciding) - pool_t'(ALLOC_MARGIN);
     if (valid_s2 && shared_any_s2) begin
       free_shared = free_shared - pool_t'(bound_s2);
     end

@@ -78,3 +78,19 @@ bind arn_bm_release arn_bm_release_checker u_release_checker (
   .copy_fifo_valid (copy_fifo_valid),
   .pending_q       (pending_q)
 );
+
+bind arn_bm_refcount arn_bm_refcount_checker u_refcount_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .op_push             (op_push),
+  .op_ready            (op_ready),
+  .back_now_valid      (back_now.valid),
+  .back_pending_valid  (back_pending_q.valid),
+  .dec_valid_s1        (dec_valid_s1),
+  .dec_read_s1         (dec_read_s1),
+  .remaining           (remaining),
+  .op_valid            (op_valid),
+  .uncharge_deciding_q (uncharge_deciding_q),
+  .decided             (decided),
+  .deciding_q          (deciding_q)
+);

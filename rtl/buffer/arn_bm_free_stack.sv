@@ -62,7 +62,9 @@ module arn_bm_free_stack
   // Cache traffic
   // ---------------------------------------------------------------------------
   assign stack_alloc_index = cache_q[head_q];
-  assign stack_alloc_ready = level_q >= LEVEL_W'(2);
+  // The allocation bank is registered, so a bank is offered for the next
+  // cycle only if it keeps a cached cell after this cycle's pop.
+  assign stack_alloc_ready = fill_pending_q || (level_q > LEVEL_W'(alloc_stack_pop));
   assign stack_free_count  = free_count_q;
   assign stack_init_done   = !sweep_busy_q;
 

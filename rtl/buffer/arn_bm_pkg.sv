@@ -16,6 +16,8 @@ package arn_bm_pkg;
   localparam int RELEASE_A_DEPTH   = 32;                       // completion drops
   localparam int RELEASE_B_DEPTH   = 8;                        // reader releases
   localparam int JOB_FIFO_DEPTH    = 2;
+  localparam int CPU_SHARE         = 32;                       // reader cycles per CPU read
+  localparam int ALLOC_MARGIN      = 2;                        // cells kept out of the shared pool
   localparam int COPY_W            = $clog2(NUM_DEST + 1);
   localparam int DESC_CNT_W        = DESC_AW + 1;
   localparam int POOL_W            = CELL_CNT_W + 9;           // signed pool arithmetic

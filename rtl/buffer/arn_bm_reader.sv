@@ -45,6 +45,7 @@ module arn_bm_reader
   localparam int TREE_W            = $clog2(NUM_PORT_CHANNELS);
   localparam int TREE_LEAVES       = 1 << TREE_W;
   localparam int CREDIT_W          = $clog2(RELEASE_B_DEPTH + 1);
+  localparam int CPU_WAIT_W        = $clog2(CPU_SHARE);
 
   typedef logic signed [TX_CNT_W:0] metric_t;
 
@@ -139,6 +140,7 @@ module arn_bm_reader
   logic        [NUM_CHANNELS-1:0] is_discard;
   logic        [1:0]              extra       [NUM_CHANNELS];
   logic        [NUM_CHANNELS-1:0] eligible;
+  logic        [NUM_CHANNELS-1:0] room_ok;
   metric_t                        metric      [NUM_CHANNELS];
 
   assign credit_ok = credit_used_q < CREDIT_W'(RELEASE_B_DEPTH);
@@ -148,7 +150,6 @@ module arn_bm_reader
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic bank_ok;
-      logic room_ok;
       logic needs_credit;
       next_cell[c]   = started_q[c] ? cell_q[c] : job[c].job.desc.head;
       next_remain[c] = started_q[c] ? remain_q[c] : job[c].job.desc.length;
@@ -158,24 +159,39 @@ module arn_bm_reader
                      - 2'(next_last[c] && job[c].shrinks);
       metric[c]      = metric_t'({1'b0, tx_free[c]}) - metric_t'({1'b0, pending_q[c]});
       bank_ok        = !(write_ram_valid_s1 && (write_ram_bank_s1 == next_cell[c].bank));
-      room_ok        = (TX_CNT_W'(pending_q[c]) + TX_CNT_W'(extra[c])) < TX_CNT_W'(tx_free[c]);
+      room_ok[c]     = (TX_CNT_W'(pending_q[c]) + TX_CNT_W'(extra[c])) < TX_CNT_W'(tx_free[c]);
       needs_credit   = is_discard[c] || (next_last[c] && job[c].job.desc.multicast);
       if (is_discard[c]) begin
         eligible[c] = job_valid[c] && credit_ok;
       end else begin
-        eligible[c] = job_valid[c] && !waiting_q[c] && bank_ok && room_ok && !idle_q
+        eligible[c] = job_valid[c] && !waiting_q[c] && bank_ok && room_ok[c] && !idle_q
                    && (!needs_credit || credit_ok);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // CPU share
+  // ---------------------------------------------------------------------------
+  // Cycles since the CPU channel was last served, counted while it has a job
+  // and room. At CPU_SHARE - 1 it goes ahead of the port channels.
+  logic                    cpu_work;
+  logic                    cpu_urgent;
+  logic [CPU_WAIT_W-1:0]   cpu_wait_q;
+
+  assign cpu_work   = job_valid[CPU_CHANNEL]
+                   && (is_discard[CPU_CHANNEL] || room_ok[CPU_CHANNEL]);
+  assign cpu_urgent = cpu_wait_q >= CPU_WAIT_W'(CPU_SHARE - 1);
+
+  // ---------------------------------------------------------------------------
   // Service choice
   // ---------------------------------------------------------------------------
   // The port channel with the most room left wins, lower index on a tie. The
-  // CPU channel is served only when no port channel can be.
+  // CPU channel is served when no port channel can be, or when its share is
+  // due.
   candidate_t tree [2*TREE_LEAVES];
   logic       pick_valid;
+  logic       pick_cpu;
   chan_t      pick;
 
   always_comb begin
@@ -194,8 +210,21 @@ module arn_bm_reader
         tree[i] = tree[2*i+1];
       end
     end
+    pick_cpu   = eligible[CPU_CHANNEL] && (cpu_urgent || !tree[1].valid);
     pick_valid = tree[1].valid || eligible[CPU_CHANNEL];
-    pick       = tree[1].valid ? tree[1].channel : chan_t'(CPU_CHANNEL);
+    pick       = pick_cpu ? chan_t'(CPU_CHANNEL) : tree[1].channel;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpu_wait_q <= '0;
+    end else begin
+      if (pick_cpu) begin
+        cpu_wait_q <= '0;
+      end else if (cpu_work && !cpu_urgent) begin
+        cpu_wait_q <= cpu_wait_q + 1'b1;
+      end
+    end
   end
 
   logic        issue_read;

@@ -96,8 +96,9 @@ module arn_bm_write
   // Allocation bank
   // ---------------------------------------------------------------------------
   // The bank with the most free cells is taken, ties going to the first bank
-  // at or after the rotation pointer. Banks with fewer than two cached cells
-  // are passed over, because the choice is registered and lags a pop.
+  // at or after the rotation pointer. A bank that will have no cached cell
+  // left after this cycle's pop is passed over, because the choice is
+  // registered.
   always_comb begin
     logic [NUM_BANKS-1:0] wins;
     alloc_bank_d = '0;

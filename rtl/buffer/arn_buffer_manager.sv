@@ -76,6 +76,7 @@ module arn_buffer_manager
   queue_t                            rd_adm_desc_free_queue;
   logic                              ref_adm_uncharge_valid;
   uncharge_t                         ref_adm_uncharge;
+  cell_count_t                       ref_adm_deciding;
   logic                              ref_rel_valid;
   release_req_t                      ref_rel_req;
   logic                              ref_rd_credit_return;
@@ -199,6 +200,7 @@ module arn_buffer_manager
     .regs_adm_pool             (regs_adm_pool),
     .regs_adm_desc_pool        (regs_adm_desc_pool),
     .rel_adm_pending           (rel_adm_pending),
+    .ref_adm_deciding          (ref_adm_deciding),
     .ref_adm_uncharge_valid    (ref_adm_uncharge_valid),
     .ref_adm_uncharge          (ref_adm_uncharge),
     .rd_adm_desc_free_valid    (rd_adm_desc_free_valid),
@@ -235,6 +237,7 @@ module arn_buffer_manager
     .rd_ref_op              (rd_ref_op),
     .ref_adm_uncharge_valid (ref_adm_uncharge_valid),
     .ref_adm_uncharge       (ref_adm_uncharge),
+    .ref_adm_deciding       (ref_adm_deciding),
     .ref_rel_valid          (ref_rel_valid),
     .ref_rel_req            (ref_rel_req),
     .ref_rd_credit_return   (ref_rd_credit_return)

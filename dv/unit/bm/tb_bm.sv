@@ -23,7 +23,12 @@ module tb_bm;
   localparam int TX_DEPTH       = 32;
   localparam int EDIT_LATENCY   = 3;
   localparam int LATE_STEPS     = 4;
+  localparam int ALLOC_MARGIN   = 2;
+  localparam int DROP_STEPS     = 4;
+  localparam int DECIDE_STEPS   = 3;
   localparam int WATCHDOG       = 2_000_000;
+  localparam int CPU_SHARE      = 32;
+  localparam int CPU_GAP_BOUND  = CPU_SHARE + 4;
 
   localparam int ADDR_STATUS           = 'h000;
   localparam int ADDR_THRESHOLD_SHIFT  = 'h004;
@@ -49,7 +54,10 @@ module tb_bm;
     MODE_DR2,
     MODE_BALANCE,
     MODE_LONG,
-    MODE_DR9
+    MODE_DR9,
+    MODE_CPU,
+    MODE_TIGHT,
+    MODE_EXHAUST
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -171,8 +179,24 @@ module tb_bm;
   int          words_written;
   int          words_read;
   int          release_pushes;
+
+  // cells handed to release, counted once they are surely in the unit's
+  // release count, less every release free seen
+  int          handed_step[$];
+  int          handed_cells[$];
+  longint      handed_old;
+  longint      released_total;
   int          max_release_pending;
   int          frames_refused;
+  int          count_set_meets;
+  int          frees_this_step;
+  int          frees_last_step;
+  int          next_record_step;
+  bit          cpu_watch;
+  int          cpu_gap;
+  int          cpu_gap_max;
+  int          cpu_words;
+  int          port_words;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -261,6 +285,22 @@ module tb_bm;
         frame.dest_mask = 1 << ((channel / 2 + 1) % NUM_PORTS);
         frame.tclass    = 3;
       end
+      MODE_EXHAUST: begin
+        frame.length    = random_length();
+        frame.drop      = 1'b1;
+        frame.dest_mask = 1 << $urandom_range(NUM_DEST - 1);
+      end
+      MODE_TIGHT: begin
+        int first;
+        frame.length    = $urandom_range(224, 60);
+        first           = $urandom_range(NUM_PORTS - 1);
+        frame.dest_mask = (1 << first) | (1 << ((first + 1 + $urandom_range(NUM_PORTS - 2))
+                                                % NUM_PORTS));
+      end
+      MODE_CPU: begin
+        frame.length    = 4000;
+        frame.dest_mask = (1 << NUM_DEST) - 1;
+      end
       MODE_DR9: begin
         frame.length    = 60;
         frame.dest_mask = ($urandom_range(1) == 0) ? ((1 << NUM_PORTS) - 1)
@@ -316,6 +356,13 @@ module tb_bm;
     last_write_frame = null;
     // frames already started always finish, new ones only while writes_on
     if ($urandom_range(99) >= write_percent) begin
+      last_write_start = 1'b0;
+      return;
+    end
+    // in the exhaustion case, writes go on while any cell is free, and a cell
+    // freed in one cycle can be allocated from the cycle after next
+    if (mode == MODE_EXHAUST
+        && owner.num() + frees_this_step + frees_last_step >= NUM_CELLS - NUM_CHANNELS) begin
       last_write_start = 1'b0;
       return;
     end
@@ -380,7 +427,11 @@ module tb_bm;
     if (ready_records.size() == 0) return;
     if ((record_burst > 0) && (ready_records.size() < record_burst) && writes_on) return;
     if ((record_burst == 0) && ($urandom_range(99) < 30)) return;
+    // held records follow at the pace their frames were written, as
+    // completion does
+    if (mode == MODE_EXHAUST && step < next_record_step) return;
     frame = ready_records.pop_front();
+    next_record_step = step + frame.ncells;
     frame.recorded = 1'b1;
     fwd_bm_rec_valid                = 1'b1;
     fwd_bm_rec.channel              = chan_t'(frame.channel);
@@ -446,7 +497,7 @@ module tb_bm;
       shared_sum      += shared_of(early_total[q], cell_reserve_model[q]);
       desc_shared_sum += shared_of(early_desc[q], desc_reserve_model[q]);
     end
-    free_up      = longint'(pool_model) - shared_sum;
+    free_up      = longint'(pool_model) - shared_sum - release_lower() - ALLOC_MARGIN;
     desc_free_up = longint'(dpool_model) - desc_shared_sum;
 
     for (int d = 0; d < NUM_DEST; d++) begin
@@ -502,6 +553,7 @@ module tb_bm;
       end
     end
     if (!frame.drop && admit != frame.dest_mask) frames_refused++;
+    if (admit == 0) hand_to_release(frame.ncells, DROP_STEPS);
     frame.admit_mask  = admit;
     frame.copies_left = popcount(admit);
   endtask
@@ -620,6 +672,24 @@ module tb_bm;
     end
   endtask
 
+  // Gap between CPU words while a CPU job waits in the reader
+  task automatic watch_cpu();
+    if (!cpu_watch) return;
+    if (bm_edit_valid && int'(bm_edit_word.channel) == CPU_CHANNEL) begin
+      cpu_words++;
+      cpu_gap = 0;
+    end else if (word_target(CPU_CHANNEL) != null) begin
+      cpu_gap++;
+      if (cpu_gap > cpu_gap_max) cpu_gap_max = cpu_gap;
+      if (cpu_gap > CPU_GAP_BOUND) begin
+        fail($sformatf("CPU channel without a word for %0d cycles under port load", cpu_gap));
+      end
+    end else begin
+      cpu_gap = 0;
+    end
+    if (bm_edit_valid && int'(bm_edit_word.channel) != CPU_CHANNEL) port_words++;
+  endtask
+
   task automatic check_done();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       copy_c copy;
@@ -631,6 +701,9 @@ module tb_bm;
       end
       if (copy.discard && copy.words_seen != 0) fail("discard job produced words");
       outstanding[c]--;
+      if ((copy.multicast && copy.frame.copies_left == 1) || (copy.discard && !copy.multicast)) begin
+        hand_to_release(copy.frame.ncells, DECIDE_STEPS);
+      end
       early_total[copy.queue] -= copy.frame.ncells;
       late_step.push_back(step + LATE_STEPS);
       late_queue.push_back(copy.queue);
@@ -640,7 +713,26 @@ module tb_bm;
     end
   endtask
 
+  // A dropped frame is counted from its release, a departed copy from the
+  // return of its queue charge
+  function automatic void hand_to_release(int cells, int delay);
+    handed_step.push_back(step + delay);
+    handed_cells.push_back(cells);
+  endfunction
+
+  // Lower bound of the cells the unit counts as awaiting release
+  function automatic longint release_lower();
+    return (handed_old > released_total) ? handed_old - released_total : 64'sd0;
+  endfunction
+
   task automatic apply_late();
+    for (int i = handed_step.size() - 1; i >= 0; i--) begin
+      if (handed_step[i] <= step) begin
+        handed_old += handed_cells[i];
+        handed_step.delete(i);
+        handed_cells.delete(i);
+      end
+    end
     while (late_step.size() > 0 && late_step[0] <= step) begin
       int q;
       void'(late_step.pop_front());
@@ -674,6 +766,8 @@ module tb_bm;
       fail($sformatf("cell %0h of frame %0d released with copies left", cell_index, frame.id));
     end
     release_pushes += !from_reader;
+    released_total += !from_reader;
+    frees_this_step++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -718,10 +812,19 @@ module tb_bm;
       step++;
       if (step > WATCHDOG) fail("cycle watchdog expired");
       apply_late();
+      frees_last_step = frees_this_step;
+      frees_this_step = 0;
       if (last_write_frame != null) capture_cell(last_write_frame);
       check_admission();
       check_word();
+      watch_cpu();
       check_done();
+      // a count set and a decrement on one reference count bank
+      if (u_dut.u_refcount.adm_ref_valid && u_dut.u_refcount.op_valid
+          && u_dut.u_refcount.op_head.multicast
+          && u_dut.u_refcount.adm_ref_head.bank == u_dut.u_refcount.op_head.head.bank) begin
+        count_set_meets++;
+      end
       if (u_dut.rd_stack_push) check_free(u_dut.rd_stack_cell, 1'b1);
       if (u_dut.rel_stack_push[0]) check_free(u_dut.rel_stack_cell0, 1'b0);
       if (u_dut.rel_stack_push[1]) check_free(u_dut.rel_stack_cell1, 1'b0);
@@ -811,7 +914,9 @@ module tb_bm;
     end
     return ready_records.size() == 0 && record_pipe.size() == 0 && late_step.size() == 0
         && tx_schedule.num() == 0 && u_dut.rel_adm_pending == '0 && !u_dut.rd_ref_valid
-        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1;
+        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1
+        && !u_dut.u_refcount.op_valid && !u_dut.u_refcount.dec_valid_s1
+        && u_dut.u_refcount.deciding_q == '0;
   endfunction
 
   // Stop writing, open every queue and wait until everything has left
@@ -837,6 +942,10 @@ module tb_bm;
     int free_sum;
     int rdata;
     if (owner.num() != 0) fail($sformatf("%s: %0d cells never freed", phase, owner.num()));
+    if (handed_step.size() != 0 || handed_old != released_total) begin
+      fail($sformatf("%s: %0d cells handed to release, %0d released", phase, handed_old,
+                     released_total));
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (early_total[q] != 0 || late_total[q] != 0 || early_desc[q] != 0 || late_desc[q] != 0)
         fail($sformatf("%s: model queue %0d not empty", phase, q));
@@ -1048,6 +1157,21 @@ module tb_bm;
     run_reset_in_traffic();
     check_quiet("reset");
 
+    // CPU share with every port channel saturated
+    run_cpu_share();
+    check_quiet("cpu share");
+
+    // multicast copies leaving while the shared pool is full
+    run_tight_pool();
+    check_quiet("tight pool");
+
+    // every cell taken by frames whose records are held back
+    run_exhaustion();
+    check_quiet("exhaustion");
+
+    $display("reference counts: a set met a waiting decrement on its bank %0d times",
+             count_set_meets);
+    if (count_set_meets == 0) fail("no count set met a decrement on one bank");
     $display("PASS");
     $finish;
   end
@@ -1128,6 +1252,112 @@ module tb_bm;
     drain("balance");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // CPU share
+  // ---------------------------------------------------------------------------
+  // Long frames to every destination wait on closed queues, then all open at
+  // once, so every port channel has work and room while the CPU channel has
+  // its own jobs.
+  task automatic run_cpu_share();
+    int start_step;
+    int port_backlog;
+    int window;
+    mode = MODE_CPU;
+    default_controls();
+    discard_percent = 0;
+    job_percent     = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+    frames_refused = 0;
+    writes_on = 1'b1;
+    // until 16 frames wait, or fewer when the shared pool is full
+    while (cpu_copies_waiting() < 16 && !(frames_refused > 0 && cpu_copies_waiting() >= 4)) begin
+      run_steps(100);
+      if (step > WATCHDOG / 2) fail("CPU share frames never admitted");
+    end
+    writes_on = 1'b0;
+    while (!writes_idle() || ready_records.size() != 0 || record_pipe.size() != 0) run_steps(1);
+    // the port channels stay saturated while at least half their backlog is left
+    port_backlog = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q / NUM_CLASSES == CPU_PORT) continue;
+      foreach (queue_copies[q][i]) port_backlog += queue_copies[q][i].frame.ncells;
+    end
+    window = (port_backlog / 2 < 10000) ? port_backlog / 2 : 10000;
+    cpu_gap     = 0;
+    cpu_gap_max = 0;
+    cpu_words   = 0;
+    port_words  = 0;
+    cpu_watch   = 1'b1;
+    start_step  = step;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+    run_steps(window);
+    $display("cpu share: %0d port words and %0d CPU words in %0d cycles, longest CPU gap %0d",
+             port_words, cpu_words, step - start_step, cpu_gap_max);
+    if (port_words + cpu_words < (step - start_step) * 95 / 100) begin
+      fail("port channels not saturated in the CPU share case");
+    end
+    if (cpu_words < (step - start_step) / CPU_GAP_BOUND) fail("CPU channel starved under port load");
+    drain("cpu share");
+    cpu_watch = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tight pool
+  // ---------------------------------------------------------------------------
+  // Short two-copy frames arrive at the full rate while every channel drains
+  // slowly, so the shared pool stays full and each admission is decided
+  // against the cells of copies that have just left.
+  task automatic run_tight_pool();
+    mode = MODE_TIGHT;
+    default_controls();
+    set_shift(7);
+    discard_percent = 0;
+    job_percent     = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = $urandom_range(5, 2);
+    frames_refused = 0;
+    writes_on      = 1'b1;
+    run_steps(40000);
+    $display("tight pool: %0d frames with a refused copy", frames_refused);
+    if (frames_refused == 0) fail("tight pool case never filled the shared pool");
+    set_shift(0);
+    drain("tight pool");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Exhaustion
+  // ---------------------------------------------------------------------------
+  // Back-to-back writes take the buffer down to its last free cell, so each
+  // bank is allocated down to its last cached cell. The owner check and the
+  // stack checker catch a write that finds no pre-allocated cell.
+  task automatic run_exhaustion();
+    int free_count [NUM_BANKS];
+    int free_sum;
+    int start_step;
+    mode = MODE_EXHAUST;
+    default_controls();
+    sched_on     = 1'b0;
+    record_burst = NUM_CELLS;
+    writes_on    = 1'b1;
+    start_step   = step;
+    while (owner.num() < NUM_CELLS - NUM_CHANNELS) begin
+      run_steps(100);
+      if (step - start_step > 4 * NUM_CELLS) fail("exhaustion case never used every cell");
+    end
+    run_steps(100);
+    free_sum = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_read(ADDR_BANK_FREE + 4 * b, free_count[b]);
+      free_sum += free_count[b];
+    end
+    $display("exhaustion: %0d cells written in %0d cycles, bank free %0d %0d %0d %0d",
+             owner.num(), step - start_step, free_count[0], free_count[1], free_count[2],
+             free_count[3]);
+    if (free_sum != 0) fail("free cells left after the exhaustion writes");
+    // the held records drop their frames, and the open frames then finish
+    drain("exhaustion");
+  endtask
+
   // Nothing moving except frames parked on closed queues
   function automatic bit settled();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1138,7 +1368,9 @@ module tb_bm;
     end
     return ready_records.size() == 0 && record_pipe.size() == 0 && late_step.size() == 0
         && u_dut.rel_adm_pending == '0 && !u_dut.rd_ref_valid
-        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1;
+        && !u_dut.ref_adm_uncharge_valid && !u_dut.u_refcount.op_valid_s1
+        && !u_dut.u_refcount.op_valid && !u_dut.u_refcount.dec_valid_s1
+        && u_dut.u_refcount.deciding_q == '0;
   endfunction
 
   // Queue counters split as the specification says, and the pool sums
@@ -1195,6 +1427,10 @@ module tb_bm;
     end
     last_write_frame = null;
     last_write_start = 1'b0;
+    handed_step.delete();
+    handed_cells.delete();
+    handed_old     = 0;
+    released_total = 0;
     ready_records.delete();
     record_pipe.delete();
     record_pipe_step.delete();
@@ -1260,6 +1496,13 @@ module tb_bm;
       if (active[c] != null) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic int cpu_copies_waiting();
+    int count;
+    count = 0;
+    for (int t = 0; t < NUM_CLASSES; t++) count += queue_copies[queue_of(CPU_PORT, t)].size();
+    return count;
   endfunction
 
   function automatic int queue_total(int q);
