@@ -173,15 +173,19 @@ FIFO as seen from the core, less the words already in flight. The editor is a
 fixed-latency pipeline and writes each output word into the channel's FIFO
 with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 ``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit
-can add one word at the end of a frame, so the reader leaves its next cycle
-idle after the last cell of a frame whose edit adds a word.
+can add one word at the end of a frame, and a frame that loses bytes without
+losing a word leaves the editor one word late. The reader therefore leaves
+its next cycle idle after the last cell of a frame whose edit adds a word, or
+removes bytes without removing a word.
 
 4.7 Register bus
 ----------------
 
 ``arn_mgmt`` decodes AXI4-Lite into one register bus request per unit block
 (``reg_req_t``). A unit answers with one ``ready`` pulse, with read data and
-an error flag, within ``REG_TIMEOUT`` cycles. The configuration registers and
+an error flag, within ``REG_TIMEOUT`` cycles. The request stays valid in the
+cycle of the ready pulse, so a unit takes a request only while ``valid`` is
+high and its own ``ready`` is low. The configuration registers and
 table windows of each unit are placed in that unit, next to the logic they
 control, rather than in one central register file, so that hundreds of
 configuration wires do not cross the die.

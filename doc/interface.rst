@@ -68,7 +68,9 @@ Both CPU streams carry whole Ethernet frames without FCS, in the byte order
 of AXI4-Stream (byte 0 of the frame in ``tdata[7:0]`` of the first beat).
 ``tkeep`` is all ones on every beat except the last, where it is a
 contiguous run from bit 0. ``tuser`` is sampled on the first beat of a frame
-and ignored on the others. The fields of ``s_axis_cpu_tuser``
+and ignored on the others. A frame from the CPU shorter than 60 bytes is
+dropped and counted. One longer than 9,212 bytes is cut, ends as oversize
+and is dropped by forwarding. The fields of ``s_axis_cpu_tuser``
 (``cpu_in_user_t``) are listed below.
 
 =========== ===== ============================================================

@@ -1,0 +1,162 @@
+// =============================================================================
+// arn_stats_bank.sv : 64-bit counter RAM with merging update pipeline
+// =============================================================================
+
+module arn_stats_bank #(
+  parameter int DEPTH = 16,
+  parameter int INC_W = 8,
+  parameter bit READ_FIRST = 1'b0,
+  parameter int AW    = $clog2(DEPTH)
+) (
+  input  logic             core_clk,
+  input  logic             core_rst_n,
+
+  input  logic             event_valid,
+  output logic             event_ready,
+  input  logic [AW-1:0]    event_index,
+  input  logic [INC_W-1:0] event_increment,
+
+  input  logic             read_request,
+  input  logic [AW-1:0]    read_index,
+  output logic             read_grant,
+  output logic [63:0]      read_data,
+
+  input  logic             clear_start,
+  output logic             clear_busy
+);
+
+  localparam int CNT_W = 64;
+
+  typedef struct packed {
+    logic             valid;
+    logic [AW-1:0]    index;
+    logic [CNT_W-1:0] increment;
+    logic             zero;
+  } update_t;
+
+  update_t          s1_q;
+  logic             s2_valid_q;
+  logic [AW-1:0]    s2_index_q;
+  logic [CNT_W-1:0] s2_increment_q;
+  logic [CNT_W-1:0] s2_value_q;
+  logic             s3_valid_q;
+  logic [AW-1:0]    s3_index_q;
+  logic [CNT_W-1:0] s3_sum_q;
+  logic [CNT_W-1:0] ram_rdata;
+  logic [CNT_W-1:0] sum;
+
+  // ---------------------------------------------------------------------------
+  // Clear sweep, writes only in cycles without an update
+  // ---------------------------------------------------------------------------
+  logic          clearing_q;
+  logic [AW-1:0] clear_index_q;
+  logic          sweep_write;
+
+  assign sweep_write = clearing_q && !s2_valid_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      clearing_q    <= 1'b1;
+      clear_index_q <= '0;
+    end else if (clear_start && !clearing_q) begin
+      clearing_q    <= 1'b1;
+      clear_index_q <= '0;
+    end else if (sweep_write) begin
+      clear_index_q <= clear_index_q + 1'b1;
+      if (clear_index_q == AW'(DEPTH - 1)) begin
+        clearing_q <= 1'b0;
+      end
+    end
+  end
+
+  assign clear_busy = clearing_q;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, RAM read or merge
+  // ---------------------------------------------------------------------------
+  // An event to the counter one cycle ahead joins it instead of reading, so
+  // back-to-back increments never read a value that is about to be written.
+  logic merge;
+  logic event_read;
+
+  // A bank fed from pending counts lets window reads and the clear sweep go
+  // first, because its source can wait. Other banks serve their events first.
+  assign event_ready = !(READ_FIRST && (read_request || clearing_q || clear_start));
+  assign merge       = event_valid && event_ready && s1_q.valid && (s1_q.index == event_index);
+  assign event_read  = event_valid && event_ready && !merge;
+  assign read_grant  = read_request && !event_read;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s1_q <= '0;
+    end else begin
+      s1_q.valid <= event_read;
+      if (event_read) begin
+        s1_q.index     <= event_index;
+        s1_q.increment <= CNT_W'(event_increment);
+        s1_q.zero      <= sweep_write && (clear_index_q == event_index);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2, add and write back
+  // ---------------------------------------------------------------------------
+  logic [CNT_W-1:0] value_next;
+  logic             zero_next;
+
+  assign zero_next = s1_q.zero || (sweep_write && clear_index_q == s1_q.index);
+
+  always_comb begin
+    if (zero_next) begin
+      value_next = '0;
+    end else if (s3_valid_q && s3_index_q == s1_q.index) begin
+      value_next = s3_sum_q;
+    end else begin
+      value_next = ram_rdata;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_q.valid;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (s1_q.valid) begin
+      s2_index_q     <= s1_q.index;
+      s2_increment_q <= merge ? s1_q.increment + CNT_W'(event_increment) : s1_q.increment;
+      s2_value_q     <= value_next;
+    end
+    if (s2_valid_q) begin
+      s3_index_q <= s2_index_q;
+      s3_sum_q   <= sum;
+    end
+  end
+
+  assign sum = s2_value_q + s2_increment_q;
+
+  // ---------------------------------------------------------------------------
+  // Counter RAM
+  // ---------------------------------------------------------------------------
+  arn_ram_1r1w #(
+    .WIDTH (CNT_W),
+    .DEPTH (DEPTH)
+  ) u_ram (
+    .clk     (core_clk),
+    .rd_en   (event_read || read_grant),
+    .rd_addr (event_read ? event_index : read_index),
+    .rd_data (ram_rdata),
+    .wr_en   (s2_valid_q || sweep_write),
+    .wr_addr (s2_valid_q ? s2_index_q : clear_index_q),
+    .wr_data (s2_valid_q ? sum : '0)
+  );
+
+  assign read_data = ram_rdata;
+
+endmodule
