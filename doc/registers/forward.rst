@@ -80,7 +80,8 @@ word of the frame. The following rules settle the cases it leaves open.
 * ``drop_reason`` is ``DROP_RX_ERROR`` for any receive error, otherwise
   ``DROP_VLAN`` or ``DROP_NO_DEST`` as found by the lookup.
 * The frame length saturates at 16,383 bytes. The receive statistic adds
-  four bytes for the FCS to frames from a port, and nothing to CPU frames.
+  four bytes for the FCS to every frame, also to CPU frames, which carry
+  none, so that every byte counter counts frames the same way.
 
 4 Register Map
 ==============

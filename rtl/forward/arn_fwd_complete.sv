@@ -88,7 +88,7 @@ module arn_fwd_complete
   assign rx_bad      = lkp_word_s6.error != RX_OK;
   assign drop_reason = rx_bad ? DROP_RX_ERROR : result.drop_reason;
   assign drop        = drop_reason != DROP_NONE;
-  assign stat_bytes  = (result.from_cpu || length > LEN_MAX - 4) ? length : length + 4;
+  assign stat_bytes  = (length > LEN_MAX - 4) ? length : length + 4;
 
   always_comb begin
     record                          = '0;

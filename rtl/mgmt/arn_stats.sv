@@ -239,7 +239,7 @@ module arn_stats
     .event_valid     (rx_stat_q.valid && rx_kind == '0),
     .event_ready     (bank_event_ready[BANK_RX_BYTES]),
     .event_index     (rx_stat_q.port),
-    .event_increment (BYTES_W'(rx_stat_q.bytes) + BYTES_W'(4)),
+    .event_increment (BYTES_W'(rx_stat_q.bytes)),
     .read_request    (bank_read_request[BANK_RX_BYTES]),
     .read_index      (PORT_AW'(window_entry)),
     .read_grant      (bank_read_grant[BANK_RX_BYTES]),

@@ -389,7 +389,7 @@ module tb_fwd;
     stat             = '0;
     stat.valid       = 1;
     stat.port        = rec.ingress_port;
-    stat.bytes       = frame_len_t'(frame.data.size() + (port == CPU_PORT ? 0 : 4));
+    stat.bytes       = frame_len_t'(frame.data.size() + 4);
     stat.drop_reason = rec.lookup.drop_reason;
     stat.rx_error    = frame.error;
     return stat;

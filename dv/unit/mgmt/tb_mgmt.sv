@@ -448,7 +448,7 @@ module tb_mgmt;
 
       if (rx.valid) begin
         model_count[rx.port][rx_id(rx)]++;
-        if (rx.drop_reason == DROP_NONE) model_count[rx.port][1] += longint'(rx.bytes) + 4;
+        if (rx.drop_reason == DROP_NONE) model_count[rx.port][1] += longint'(rx.bytes);
         stats_events++;
       end
       if (tx.valid) begin
