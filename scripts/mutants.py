@@ -46,7 +46,7 @@ OPERATORS = [
 
 UNIT_DIRS = {
     "time": ["rtl/time"],
-    "async_fifo": ["rtl/common"],
+    "async_fifo": ["rtl/common/arn_async_fifo.sv", "rtl/common/arn_fifo.sv"],
     "mac": ["rtl/mac"],
     "fwd": ["rtl/forward"],
     "bm": ["rtl/buffer"],
@@ -60,6 +60,9 @@ UNIT_DIRS = {
 def unit_files(unit):
     files = []
     for entry in UNIT_DIRS[unit]:
+        if entry.endswith(".sv"):
+            files.append(entry)
+            continue
         if entry.endswith(".f"):
             flist, base = entry, os.path.dirname(entry)
         else:
@@ -73,7 +76,9 @@ def unit_files(unit):
 
 def candidate(text):
     code = text.split("//")[0]
-    if not code.strip() or code.strip().startswith(("module", "import", "parameter", "localparam", "input", "output", "typedef", "`")):
+    skip = ("module", "import", "parameter", "localparam", "input", "output", "typedef", "`",
+            "logic", "wire", "genvar", "function", "task", "assert", "$")
+    if not code.strip() or code.strip().startswith(skip) or "$" in code:
         return None
     for kind, pattern, new in OPERATORS:
         match = re.search(pattern, code)
