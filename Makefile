@@ -30,7 +30,7 @@ SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # -----------------------------------------------------------------------------
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
-.PHONY: all ci lint elab test unit top model mutants clean summary
+.PHONY: all ci lint elab test unit top model mutants clean summary synth synth-small
 all: ci
 
 ci: lint test elab mutants
@@ -105,6 +105,15 @@ top-%: top-build-$$(firstword $$(subst ., ,$$*))
 # -----------------------------------------------------------------------------
 model:
 	@model/run_models.sh
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing on ASAP7, unit by unit (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	@$(CHECK) synth -- syn/synth.sh -b default
+
+synth-small:
+	@$(CHECK) synth-small -- syn/synth.sh -b small
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs from the mutant table, each on a copy

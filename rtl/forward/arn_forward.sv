@@ -121,13 +121,25 @@ module arn_forward
 
   assign fwd_init_done = vlan_init_done && fdb_init_done;
 
+  // The core-wide done flag crosses the die, so it is registered before it
+  // gates the channel ready signals.
+  logic init_done_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Ingress arbiter, S0 to S1
   // ---------------------------------------------------------------------------
   arn_ingress_arbiter u_ingress_arbiter (
     .core_clk           (core_clk),
     .core_rst_n         (core_rst_n),
-    .init_done          (init_done),
+    .init_done          (init_done_q),
     .fdb_arb_hold       (fdb_arb_hold),
     .mac_fwd_valid      (mac_fwd_valid),
     .mac_fwd_word       (mac_fwd_word),

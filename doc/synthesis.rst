@@ -1,0 +1,257 @@
+=====================================
+Arnhem-TSN Synthesis and Timing
+=====================================
+
+1 Flow
+======
+
+Each unit is synthesized on its own with Yosys and timed with OpenSTA at the
+slow corner of ASAP7 (SS, 0.63 V, 100 C, RVT cells). The run finds the paths
+that cannot meet the 450 MHz core clock or the 156.25 MHz XGMII clock before
+the layout flow is set up, so they can be pipelined in the RTL. ``make synth``
+runs the default build and ``make synth-small`` the small build of the
+Makefile (4 ports, 256 KiB of buffer, 256 streams). A single unit is run with
+``syn/synth.sh -b default arn_forward``. Every result is written to
+``build/syn/<build>/<unit>/``, in the files of the following table.
+
+=============================== ================================================
+File                            Contents
+=============================== ================================================
+``summary.txt``                 Cells, RAMs and worst slack per clock and kind
+``paths.txt``                   Worst paths grouped by start and end signal
+``worst_register_paths.txt``    Full reports of the three worst register paths
+``worst_paths.txt``             Full reports of the three worst paths of each
+                                clock
+``stat.txt``, ``netlist.v``     Cell statistics and the mapped netlist
+``rams.txt``, ``memories.txt``  RAM black boxes, and arrays left in flops
+``abc_script.txt``              Mapping script used
+=============================== ================================================
+
+The synthesis steps follow the layout flow, and are listed in the following
+table.
+
+==== ===================================== =================================================
+Step Command                               Setting
+==== ===================================== =================================================
+1    ``read_slang --top <unit>``           RAM wrappers ``arn_ram_1rw`` and ``arn_ram_1r1w``
+                                           read as black boxes, ``PORT=0`` where the unit
+                                           has that parameter
+2    ``synth -flatten -noabc``             No full-adder extraction and no adder map
+3    ``dfflibmap``                         SEQ library
+4    ``abc -D 2222``                       ``abc_speed.script`` of the flow, with the
+                                           single-pass ``abc`` script above 100,000 cells
+5    ``hilomap``, ``insbuf``               Tie cells and buffers as in the flow
+6    ``sta``                               ``syn/constraints.sdc``, worst paths per clock
+==== ===================================== =================================================
+
+The cell libraries are the AO, INVBUF, OA, SIMPLE and SEQ libraries of the
+platform at the SS corner. The cells that the platform excludes are excluded
+here too (``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``).
+
+The flow's speed script did not finish within 15 minutes on the default
+buffer manager (about 149,000 cells before mapping), so a unit above 100,000
+cells is mapped with the single-pass ``abc`` script, which gives slower paths
+(section 4). The limit is set with ``ARN_ABC_SPEED_LIMIT``, and
+``abc_script.txt`` in the result folder records which script was used.
+
+1.1 RAM models
+--------------
+
+Every RAM sits behind ``arn_ram_1rw`` or ``arn_ram_1r1w`` and becomes a PDK
+macro in layout, so each RAM size is given its own black-box cell
+(``arn_ram_1rw_271x8192`` for example). ``syn/ram_models.tcl`` writes a
+Liberty model for each of them, in which the RAM is timed as a register on
+``clk``. The figures are listed in the following table.
+
+==================== ========= =================================================
+Arc                  Value     Note
+==================== ========= =================================================
+``clk`` to read data 300 ps    fakeram7 models of the platform give 218 ps
+Setup of inputs      100 ps    fakeram7 models of the platform give 50 ps
+Hold of inputs       0 ps      hold is not checked in this run
+==================== ========= =================================================
+
+Small arrays that the ASAP7 build of ``arn_ram_1rw`` keeps in flops (4,096
+bits or less) are timed as macros here, so their read multiplexer is not
+timed. ``rams.txt`` in the result folder lists every RAM with its size.
+
+2 Constraints
+=============
+
+The clocks are ideal, with no skew, uncertainty or wire load, because the run
+comes before placement. They are listed in the following table.
+
+============= ============= ======= ====================
+Clock         Port          Period  Units
+============= ============= ======= ====================
+``core_clk``  ``core_clk``  2222 ps every unit
+``xgmii_clk`` ``xgmii_clk`` 6400 ps ``arn_port_mac``
+============= ============= ======= ====================
+
+A unit port leaves 30% of the period to the unit on the far side. Every
+input has a maximum input delay of 30% of its clock period and every output a
+maximum output delay of the same amount, with a minimum of 0. Ports named
+``xgmii_*`` belong to ``xgmii_clk`` and all others to ``core_clk``. Inputs are
+driven by ``BUFx2_ASAP7_75t_R`` and outputs load 3.9 fF. A path with logic in
+two units is only fully timed at the top level, so a failing port path is a
+budget to be settled between the two units, and a failing register path is a
+fault of the unit.
+
+The timing exceptions are listed in the following table, with their reasons.
+
+=============================================== ================================================
+Exception                                       Reason
+=============================================== ================================================
+False path from ``*rst_n`` ports                Reset nets are buffered only at placement
+Recovery and removal checks off                 Same reason, for the synchronized resets
+``core_clk`` and ``xgmii_clk`` asynchronous     They meet only in synchronizers and Gray-coded
+                                                FIFO pointers
+=============================================== ================================================
+
+3 Results
+=========
+
+A register path starts at a flop or RAM clock and ends at a flop or RAM
+input. A port path starts or ends at a unit port. Slack is the worst slack in
+ps, followed by the number of failing endpoints in parentheses. At most
+2,000 endpoints are counted per clock and kind of path, so 2,000 means at
+least 2,000. The cell count includes the RAM black boxes, and the area is
+that of the standard cells alone. The default build gave the results in the
+following table (``make synth``).
+
+======================== ======= ======== ===== ============ ============ ========== ==========
+Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port
+======================== ======= ======== ===== ============ ============ ========== ==========
+``arn_time_base``          15119     2200     0 796          738          -          -
+``arn_port_mac``          148281    19915     0 1221         872          5366       4112
+``arn_forward``            56358     7784     3 967          -62 (2)      -          -
+``arn_buffer_manager``    121783    17236    16 -594 (2000)  -831 (616)   -          -
+``arn_queue_manager``      72982     9913     4 1222         394          -          -
+``arn_egress_scheduler``   13609     1703     0 659          358          -          -
+``arn_egress_editor``      46317     6182     0 834          1067         -          -
+``arn_mgmt``               39588     5503     8 781          319          -          -
+======================== ======= ======== ===== ============ ============ ========== ==========
+
+The small build gave the results in the following table
+(``make synth-small``).
+
+======================== ======= ======== ===== ============ ============ ========== ==========
+Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port
+======================== ======= ======== ===== ============ ============ ========== ==========
+``arn_time_base``          10582     1519     0 877          814          -          -
+``arn_port_mac``          149166    20007     0 1236         880          5420       4112
+``arn_forward``            39405     5608     3 938          126          -          -
+``arn_buffer_manager``     87650    11384    16 -147 (198)   -295 (358)   -          -
+``arn_queue_manager``      39388     5573     4 1402         320          -          -
+``arn_egress_scheduler``   13609     1703     0 659          358          -          -
+``arn_egress_editor``      26134     3489     0 981          1030         -          -
+``arn_mgmt``               35395     4985     8 850          362          -          -
+======================== ======= ======== ===== ============ ============ ========== ==========
+
+3.1 Failing paths
+-----------------
+
+The worst paths of the failing units in the default build are listed in the
+following table, with their start and end named as in the RTL. An index of a
+generate block or array is shown as ``[*]``. The buffer manager was mapped
+with the single-pass script (section 4).
+
+======================== ================================================ ================================== ======= =========
+Unit                     Start                                            End                                Slack   Failing
+======================== ================================================ ================================== ======= =========
+``arn_buffer_manager``   ``arn_bm_release`` ``u_release.pending_q``       ``arn_bm_admission``               -594    512
+                                                                          ``cell_reserved_q``
+``arn_buffer_manager``   ``arn_bm_release`` ``u_release.pending_q``       ``arn_bm_admission``               -559    499
+                                                                          ``cell_shared_q``
+``arn_buffer_manager``   ``arn_fifo`` ``u_reader.g_job_fifo[*]``          ``arn_bm_reader`` ``pending_q``    -473    97
+                         ``rd_ptr_q``
+``arn_buffer_manager``   port ``tx_free``                                 ``arn_bm_reader`` ``pending_q``    -831    112
+``arn_forward``          port ``init_done``                               port ``fwd_mac_ready``             -62     2
+======================== ================================================ ================================== ======= =========
+
+The logic on these paths is as follows:
+
+- Release ``pending_q`` to the queue counters. It enters the free shared
+  space (``rel_adm_pending``), which is formed by two or three
+  subtractions, shifted by ``regs_adm_shift`` into the threshold and
+  compared with ``cell_shared_q`` of the destination queue. The resulting
+  ``admit`` selects the add and subtract of every queue counter in the same
+  cycle.
+- Job FIFO to ``pending_q``. The show-ahead read of the 17 job FIFOs feeds
+  the room test (``pending_q`` plus ``extra`` against ``tx_free``), the
+  16-leaf metric tree picks a channel, and the pick steers the
+  ``pending_q`` adder in the same cycle.
+- ``tx_free`` to ``pending_q``. The same path, started at the port, which
+  the port MAC drives from its asynchronous FIFO free count. The MAC output
+  arrives about 680 ps into the cycle, close to the 667 ps budget, so this
+  path fails by about the same amount at the top level.
+- ``init_done`` to ``fwd_mac_ready``. A combinational path from input to
+  output through the ready logic of the ingress arbiter. About 350 ps of
+  it is abc fanout buffering (seven ``BUFx2`` stages), which placement is
+  expected to reduce.
+
+4 Mapping script
+================
+
+The single-pass ``abc`` script was compared with the speed script on the
+small buffer manager, from the same RTL. The single-pass run is forced with
+``ARN_ABC_SPEED_LIMIT=0 syn/synth.sh -b small arn_buffer_manager``. The
+worst slack of both runs is given in the following table, in ps.
+
+=================== ========= =========
+Script              Core reg  Core port
+=================== ========= =========
+``abc_speed``       -147      -295
+Single-pass ``abc`` -347      -510
+=================== ========= =========
+
+The single-pass script loses about 200 ps on both kinds of path, so the
+default buffer manager figures of section 3 are pessimistic by about that
+much. Its worst register path would still fail by about 400 ps with the
+speed script, which did not finish within 15 minutes on that unit.
+
+5 Arrays outside the RAM wrappers
+=================================
+
+The flow refuses a memory of more than 4,096 bits. The arrays that Yosys
+infers as memories outside the RAM wrappers are listed in
+``memories.txt``, and those above that limit in the default build are given
+in the following table.
+
+====================== ================================================= ============= =======
+Unit                   Array (module)                                    Width x depth Bits
+====================== ================================================= ============= =======
+``arn_port_mac``       ``u_rx_fifo.mem_q`` (``arn_async_fifo``)          267 x 16      4,272
+``arn_port_mac``       ``g_tx_chan[*].u_tx_fifo.mem_q``                  273 x 32      8,736
+                       (``arn_async_fifo``), two arrays
+``arn_egress_editor``  ``u_align.carry_q`` (``arn_edit_align``)          256 x 17      4,352
+====================== ================================================= ============= =======
+
+The ASAP7 build of ``arn_ram_1r1w`` has no macro mapping, so its instances
+above 4,096 bits will be refused in the same way. They are listed in the
+following table.
+
+====================== ================================================= ============= =======
+Unit                   Instance                                          Width x depth Bits
+====================== ================================================= ============= =======
+``arn_mgmt``           ``u_cpu_tx.u_ram``                                263 x 32      8,416
+``arn_mgmt``           ``u_stats.u_misc.u_ram``, ``u_stats.u_rx.u_ram``  64 x 144      9,216
+``arn_mgmt``           ``u_stats.u_class.u_ram``,                        64 x 72       4,608
+                       ``u_stats.u_class_bytes.u_ram``
+====================== ================================================= ============= =======
+
+6 Not run
+=========
+
+The following checks are not part of this run:
+
+- The whole switch (``arn_switch``) is not synthesized in one piece. Eight
+  port MACs alone come to about 1.2 million cells, far beyond the 15 minutes
+  allowed for a run, so paths between units are covered only by the port
+  budgets of section 2.
+- The large build (12 ports, 4 MiB) is not run.
+- Hold, the fast corner, clock skew, wire delay and placement are left to the
+  layout flow (``make pnr``).
+- Paths between the core and XGMII domains are not timed (section 2).
+- The read multiplexer of a RAM that stays in flops is not timed (section
+  1.1).
