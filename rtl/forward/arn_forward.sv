@@ -328,7 +328,6 @@ module arn_forward
     lkp_result_s5.rtag_present  = lkp_parse_s5.rtag_present;
     lkp_result_s5.rtag_seq      = lkp_parse_s5.rtag_seq;
     lkp_result_s5.ingress_port  = lkp_parse_s5.ingress_port;
-    lkp_result_s5.from_cpu      = lkp_parse_s5.from_cpu;
     lkp_result_s5.timestamp     = lkp_parse_s5.timestamp;
     lkp_result_s5.sa            = lkp_parse_s5.sa;
     lkp_result_s5.learn         = !lkp_parse_s5.from_cpu

@@ -127,7 +127,6 @@ package arn_fwd_pkg;
     logic         rtag_present;
     logic [15:0]  rtag_seq;
     port_t        ingress_port;
-    logic         from_cpu;
     logic         directed;
     logic         ts_request;
     logic [7:0]   ts_tag;
