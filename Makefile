@@ -80,24 +80,30 @@ unit-%:
 	fi
 
 # top-level tests: dv/tb/tests.txt holds "<build> <test>" per line
-TOP_TESTS := $(shell [ -f dv/tb/tests.txt ] && grep -v '^\s*\#' dv/tb/tests.txt | awk 'NF==2{print $$1"."$$2}')
-TOP_BUILDS := $(sort $(foreach t,$(TOP_TESTS),$(firstword $(subst ., ,$(t)))))
+TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$1"."$$2}' dv/tb/tests.txt)
 
 top: $(addprefix top-,$(TOP_TESTS))
 
+# The register table is taken from the C header, so the header is checked
+# against the RTL.
 top-build-%:
-	@mkdir -p build/top/$*
-	@$(CHECK) top-build-$* -- $(VERILATOR_SIM) --top-module tb_top $(call vdefs,$*) \
-	  -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f --Mdir build/top/$* -o Vtb_top
+	@mkdir -p build/top/$*/regs
+	@$(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
+	  --header include/arn_regs.h --out build/top/$*/regs && \
+	  $(VERILATOR_SIM) --top-module arn_tb_top $(call vdefs,$*) \
+	  dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
+	  +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"
 
+# a run passes when the testbench and the independent pcap decode both pass
 .SECONDEXPANSION:
 top-%: top-build-$$(firstword $$(subst ., ,$$*))
-	@b=$(firstword $(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); \
-	mkdir -p build/top/$$b/$$t; \
+	@b=$(firstword $(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); out=build/top/$$b/run/$$t; \
+	mkdir -p $$out; \
 	if [ -f build/results/top-build-$$b.pass ]; then \
-	  $(CHECK) top-$$b-$$t --sim -- bash -c "cd build/top/$$b/$$t && ../Vtb_top $(SIM_ARGS) +TEST=$$t"; \
+	  $(CHECK) top-$$b-$$t -- bash -c "build/top/$$b/arn_tb +TEST=$$t $(SIM_ARGS) \
+	    +CASES=dv/tests/cases +OUTDIR=$$out && python3 dv/scripts/check_pcap.py $$out"; \
 	else \
-	  $(CHECK) top-$$b-$$t --sim -- false; \
+	  $(CHECK) top-$$b-$$t -- false; \
 	fi
 
 # -----------------------------------------------------------------------------
@@ -119,7 +125,7 @@ synth-small:
 # Mutants: deliberate test bugs from the mutant table, each on a copy
 # -----------------------------------------------------------------------------
 mutants:
-	@scripts/mutants.py run --jobs $(JOBS)
+	@scripts/mutants.py run --jobs $(JOBS) || touch build/results/mutants-run.fail
 
 clean:
 	rm -rf build

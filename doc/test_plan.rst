@@ -1,0 +1,216 @@
+=====================================
+Arnhem-TSN Top-Level Test Plan
+=====================================
+
+1 Testbench
+===========
+
+The top-level testbench ``arn_tb_top`` instantiates ``arn_switch`` with a
+450 MHz core clock and one 156.25 MHz XGMII clock per port. Each port clock is
+offset by 1 to 10 ppm and has a random phase, both drawn from the run seed.
+Every reset is asserted at the start of a run. The design is built with
+``--x-initial unique --x-assign unique`` and run with
+``+verilator+rand+reset+2`` on a fixed ``+verilator+seed``, so every run
+starts from a random but repeatable initial state. The checker modules of
+the design are bound in every build, so their assertions are on in every
+test.
+
+A test is selected with ``+TEST=<name>``. Each test sets a core-cycle
+watchdog, which ends the run with ``$fatal`` when it expires. The run writes
+its pcap files and the scoreboard summary to the folder given by
+``+OUTDIR``.
+
+1.1 Bus-functional models
+-------------------------
+
+The models attached to the switch are listed in the following table.
+
+=============================== ===========================================================
+Model                           Behaviour
+=============================== ===========================================================
+XGMII driver, per port          Start in lane 0 or 4, preamble and SFD, FCS from a
+                                bit-serial CRC-32, gap of 12 bytes on average with the
+                                deficit idle count. Injects a bad FCS, a runt, an
+                                oversize frame or an error character inside a frame.
+XGMII monitor, per port         Decodes transmit frames, checks preamble, SFD, start lane,
+                                FCS, a gap of at least 9 bytes and an idle deficit of at
+                                most 3. Writes one pcap file per port with the FCS
+                                included and nanosecond timestamps. A second monitor on
+                                the receive side checks the driver in the same way.
+AXI4-Lite master                Random delays, address and data in either order, one
+                                access at a time, checks every response.
+CPU stream master               Drives ``s_axis_cpu`` with random ``tvalid`` gaps, the
+                                ``tuser`` fields on the first beat and random ``tuser`` on
+                                the others.
+CPU stream slave                Takes ``m_axis_cpu`` with random ``tready``, checks
+                                ``tkeep`` and that ``tuser`` is held for the whole frame.
+=============================== ===========================================================
+
+1.2 Reference model and scoreboard
+----------------------------------
+
+The reference model is written from the interface specification, sections 2
+and 3. It classifies each frame, checks VLAN membership, looks up and learns
+the FDB with aging and station moves, floods, applies the trap rules and the
+directed CPU sends, and edits every copy for its egress port. It is called
+at the last byte of every stimulus frame and returns the expected copies.
+
+The scoreboard keeps one queue per egress port and class. A frame leaving a
+port must match a copy waiting in one of that port's class queues, so
+classes may interleave. Within a class, a copy may overtake another only if
+their frames completed within 100 ns of each other, because the completion
+order of frames that end on different ports at nearly the same time is not
+visible at the pins. A copy that admission or a reset may lose is marked as
+such, and only such a copy may be missing. Every other copy must have left
+when the test drains, and any frame that matches no copy is an error.
+Frames to the CPU are also checked for their ingress port, trap reason and,
+in the tests that enable it, an ingress timestamp that keeps one offset (within
+20 ns) to the start of the frame at the receive pins.
+
+At the end of every test, after the drain, the testbench reads the buffer
+manager and queue manager registers and checks that the buffer is idle: the
+bank free counts add up to ``NUM_CELLS - NUM_CHANNELS``, the shared pool and
+descriptor pool hold their values for the reservations in force, and every
+use counter, in-flight count, frame FIFO level and queue count is zero.
+Tests that state so also read the statistics counters of every port and
+compare them with the counts of the model.
+
+A lookup that would read an FDB entry changed less than 2 us before the
+frame started, or an entry between one and two aging periods old, is a race
+that the specification leaves open. The scoreboard reports it as an error,
+because a test must not depend on it.
+
+1.3 Independent decode
+----------------------
+
+``dv/scripts/check_pcap.py`` decodes every egress pcap file with tshark, with
+FCS checking on, and compares the count, length, VLAN ID and FCS status of
+each frame with the summary that the scoreboard writes from the model's
+copies. It fails when tshark is missing, a file is missing or a line cannot
+be parsed.
+
+1.4 Stimulus
+------------
+
+Directed frames are built with scapy by ``dv/scripts/gen_frames.py`` into
+``dv/tests/cases``, one file per test and one frame per line with its
+ingress port, start time, gap, start lane and error options. Traffic tests
+build their frames in the testbench with ``$urandom`` on the run seed.
+
+2 Tests
+=======
+
+The tests are listed in ``dv/tb/tests.txt`` with the build and seed of each
+run. The builds are listed in the following table.
+
+========= =========== ============== ============
+Build     Ports       Buffer         Streams
+========= =========== ============== ============
+default   8           1 MiB          1,024
+small     4           256 KiB        256
+large     12          4 MiB          4,096
+========= =========== ============== ============
+
+Each test, what it checks and its cover points are given in the following
+table. Every test also checks every frame with the scoreboard and the pcap
+decode.
+
+=================== ============================================================ ===============================================
+Test                Checks                                                       Cover points
+=================== ============================================================ ===============================================
+smoke               One port pair through the MACs, buffer, scheduler and        Frames of 64, 1,518 and 9,216 bytes. Flood of
+                    editor. The first frame floods, the rest are unicast after   an unknown address. Unicast to a learned one.
+                    learning.
+traps               Reserved multicast and PTP frames are redirected to the      Reserved addresses 0x0, 0x1, 0x2, 0xE, 0xF and
+                    CPU at the reset settings, 01-80-C2-00-00-10 is not. The     0x10. PTP untagged and tagged. Trap reasons 1
+                    same frames are then copied with part of the mask enabled,   and 2 in ``tuser``. Redirect, copy and off for
+                    and forwarded as usual with both rules off.                  each rule.
+rx_errors           Bad FCS, runt, oversize and error-character frames are       Each error kind. Error character in the first
+                    dropped and their sources are not learned.                   and last byte. Frame of exactly 9,216 bytes
+                                                                                 passes.
+vlan_edit           Membership drop, PVID, priority tag, tag add, strip and      Each of the four edits. Padding of a stripped
+                    rewrite with PCP remapping, padding to 60 bytes, DEI kept.   64-byte frame. VLAN with no members. CPU copy
+                                                                                 unedited.
+learning            Learning, station move, group addresses, a static entry,     Unicast after learning. Move to another port.
+                    learning turned off on a port, aging of a quiet station and  Group source not learned. Static entry kept.
+                    refresh of a talking one, with an aging period of one unit   Entry aged out. Entry refreshed.
+                    (65,536 cycles).
+cpu_stream          Directed sends to every port and class leave unedited,       ``tready`` low 65% of cycles. ``tvalid`` gaps.
+                    forwarded CPU frames flood or go to learned stations,        Directed to every port. Trap copies under
+                    trapped frames reach the CPU under backpressure. Egress      backpressure. ``irq`` with the timestamp FIFO
+                    timestamps are read from the timestamp FIFO and matched by   not empty and empty.
+                    tag, once each, from the right port, at one offset to the
+                    frame start at the pins.
+line_rate           Every port at line rate with any-to-any unicast after        Frames of 64 to 9,216 bytes. Every port pair.
+                    learning, no loss, egress at least 99% of the offered line   Minimum gap with the deficit idle count.
+                    rate. Prints the throughput figure.
+buffer_exhaust      Reservations of 2 cells and 1 descriptor, then broadcast of  At least one refused copy. Multicast copies
+                    maximum frames from every port until admission refuses       freed while others are still queued.
+                    copies, then a drain. Every admitted copy arrives intact
+                    and in order, the QUEUE_DROP counters add up to the copies
+                    that never left, and the buffer is idle afterwards.
+drop_storm          Bad-FCS and error-character frames on every port at line     Release of minimum and long dropped frames.
+                    rate, with a clean stream from port 0 to port 1 that must    Clean stream with no loss.
+                    lose nothing.
+flood_load          Port 0 floods 64-byte frames at line rate while the other    Flood copies refused while unicast is not.
+                    ports run class 7 unicast at line rate. Unicast loses
+                    nothing.
+reset_port          A port reset in mid-traffic, twice on different ports.       Frame cut on the wire. Frame cut on receive.
+                    No phantom, replayed or truncated-but-good frame. Trapped    Register read and CPU frame in the first cycle
+                    PTP frames keep their timestamp offset after the reset.      after the reset.
+reset_core          A core reset in mid-traffic. Queued frames are lost, frames  Register read and CPU frame in the first cycle
+                    on the wire end with an error character, and traffic after   after the reset, both waiting for the sweep.
+                    relearning is exact.
+residence_idle      Residence of a 64-byte class 7 frame on an idle egress       Four trials.
+                    port, from its last ingress byte to its first egress byte.
+residence_busy      The same with egress busy with a 9,216-byte frame.           Four trials, express frame arriving after the
+                                                                                 long frame has started.
+port_scaling        Every port at line rate with 69-byte and 1,518-byte frames,  Both frame sizes. Directed CPU frames under
+                    egress throughput against the core limit of 450 million      full load.
+                    cells a second, and CPU frames getting through.
+axil_access         SCRATCH read back, a partial strobe answered SLVERR with no  SLVERR and DECERR, ``rdata`` of 0 with both.
+                    effect, unknown offsets SLVERR, unmapped blocks and ports    A write and a read outstanding together.
+                    above ``NUM_PORTS`` DECERR, read-only registers unchanged.
+regs_header         Every register of the C header with an offset and a reset    Each register block in the header.
+                    value reads its reset value through AXI4-Lite. A C program
+                    built against the header writes the table.
+=================== ============================================================ ===============================================
+
+3 Requirements and review findings
+==================================
+
+The design review findings and requirements that are covered at the top
+level are listed in the following table with the test that covers each.
+
+=================================== ================================ ==========================================
+Finding or requirement              Test                             Note
+=================================== ================================ ==========================================
+DR-2, policed frames and            not covered                      The stream meters are not part of this
+reservations                                                         release, so the isolation test cannot run.
+DR-5, release rate                  drop_storm                       Clean stream loses nothing. Free cell
+                                                                     counts read back at their idle values.
+                                                                     FRER duplicates are not generated.
+DR-6, one-sided FIFO reset          reset_port, reset_core           Timestamps checked on trapped frames.
+DR-9, completion budget             flood_load                       Unicast must lose nothing.
+DR-10, twelve ports                 port_scaling (large build)       Against 450 million cells a second.
+Line rate, any-to-any unicast       line_rate                        Figure printed by ``make test``.
+Residence of an express frame       residence_idle, residence_busy   Limit of 120 core cycles plus 143 byte
+                                                                     times. No preemption in this release.
+Reset of each domain alone          reset_port, reset_core
+Buffer exhaustion with multicast    buffer_exhaust
+=================================== ================================ ==========================================
+
+4 Measurements
+==============
+
+The residence limit is 120 core cycles plus 143 byte times, which is
+381.1 ns at 2.2222 ns a cycle and 0.8 ns a byte. The residence tests print
+each trial in nanoseconds, core cycles and byte times, and fail when the
+worst trial exceeds the limit. The residence is measured from the cycle
+that carries the last FCS byte at the receive pins to the cycle that carries
+the start character at the transmit pins.
+
+The throughput tests print the frames a second and the frame bits a second
+of every port and of the switch. The line share of a port counts the
+preamble and a 12-byte gap for every frame, over the time from the first
+frame start to the last frame end.

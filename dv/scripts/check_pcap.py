@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_pcap.py : compares tshark's decode of egress pcaps with the scoreboard
+# =============================================================================
+"""Decodes every egress pcap of one test run with tshark and compares frame
+count, length, VLAN ID and FCS status with expected.txt from the scoreboard.
+
+expected.txt holds, per port, a line "port P N" followed by N lines
+"length vid status", with vid -1 for an untagged frame and status good or bad.
+"""
+
+import argparse
+import pathlib
+import shutil
+import subprocess
+import sys
+
+FCS_STATUS = {"good": "1", "bad": "0"}
+
+
+def read_expected(path):
+    ports = {}
+    lines = path.read_text().split("\n")
+    index = 0
+    while index < len(lines):
+        line = lines[index].strip()
+        index += 1
+        if not line:
+            continue
+        words = line.split()
+        if len(words) != 3 or words[0] != "port":
+            raise ValueError(f"{path}: cannot parse '{line}'")
+        port, count = int(words[1]), int(words[2])
+        frames = []
+        for _ in range(count):
+            fields = lines[index].split()
+            index += 1
+            if len(fields) != 3 or fields[2] not in FCS_STATUS:
+                raise ValueError(f"{path}: cannot parse frame line '{lines[index - 1]}'")
+            frames.append((int(fields[0]), int(fields[1]), fields[2]))
+        ports[port] = frames
+    return ports
+
+
+def decode(tshark, pcap):
+    command = [tshark, "-r", str(pcap), "-T", "fields", "-E", "separator=;",
+               "-e", "frame.len", "-e", "vlan.id", "-e", "eth.fcs.status",
+               "-o", "eth.check_fcs:TRUE", "-o", "eth.fcs:Always"]
+    result = subprocess.run(command, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        raise RuntimeError(f"tshark failed on {pcap}: {result.stderr.strip()}")
+    frames = []
+    for line in result.stdout.splitlines():
+        fields = line.split(";")
+        if len(fields) != 3:
+            raise RuntimeError(f"{pcap}: cannot parse tshark line '{line}'")
+        length, vid, status = fields
+        # an inner tag would list two IDs, the outer one is compared
+        vid = int(vid.split(",")[0]) if vid else -1
+        frames.append((int(length), vid, status))
+    return frames
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run_dir", type=pathlib.Path)
+    args = parser.parse_args()
+
+    tshark = shutil.which("tshark")
+    if tshark is None:
+        print("check_pcap: FAIL, tshark is not installed")
+        return 1
+    expected_path = args.run_dir / "expected.txt"
+    if not expected_path.exists():
+        print(f"check_pcap: FAIL, {expected_path} is missing")
+        return 1
+
+    failures = 0
+    total = 0
+    for port, frames in sorted(read_expected(expected_path).items()):
+        pcap = args.run_dir / f"port{port}.pcap"
+        if not pcap.exists():
+            print(f"check_pcap: FAIL, {pcap} is missing")
+            failures += 1
+            continue
+        decoded = decode(tshark, pcap)
+        if len(decoded) != len(frames):
+            print(f"port {port}: tshark decoded {len(decoded)} frames, expected {len(frames)}")
+            failures += 1
+        for number, (seen, wanted) in enumerate(zip(decoded, frames)):
+            length, vid, status = wanted
+            if seen != (length, vid, FCS_STATUS[status]):
+                print(f"port {port} frame {number}: tshark length {seen[0]} vid {seen[1]} "
+                      f"fcs {seen[2]}, expected length {length} vid {vid} fcs {status}")
+                failures += 1
+        total += len(decoded)
+    verdict = "PASS" if failures == 0 else "FAIL"
+    print(f"check_pcap {args.run_dir}: {verdict}, {total} frames decoded, {failures} mismatches")
+    return 0 if failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

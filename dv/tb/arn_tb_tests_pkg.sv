@@ -1,0 +1,1047 @@
+// =============================================================================
+// arn_tb_tests_pkg.sv : top-level tests of arn_switch
+// =============================================================================
+
+package arn_tb_tests_pkg;
+  import arn_pkg::*;
+  import arn_ref_frame_pkg::*;
+  import arn_ref_model_pkg::*;
+  import arn_tb_bfm_pkg::*;
+  import arn_tb_env_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Base test
+  // ---------------------------------------------------------------------------
+  virtual class arn_tb_test;
+    arn_tb_env     env;
+    arn_ref_model  model;
+    arn_scoreboard scoreboard;
+
+    function new(arn_tb_env test_env, longint watchdog = 400_000);
+      env                        = test_env;
+      model                      = env.model;
+      scoreboard                 = env.scoreboard;
+      arn_tb_env::watchdog_cycles = watchdog + 3 * NUM_CELLS;
+    endfunction
+
+    pure virtual task run();
+
+    function void check(bit condition, string text);
+      if (!condition) env.error(text);
+    endfunction
+
+    // Stimulus file from gen_frames.py, times relative to now
+    function void load_case(string name, ref arn_frame frames[$]);
+      string folder;
+      string path;
+      int    fd;
+      longint base_ps;
+      // without +CASES the folder is searched from the run folder upwards
+      if ($value$plusargs("CASES=%s", folder)) begin
+        path = {folder, "/", name, ".txt"};
+        fd   = $fopen(path, "r");
+      end else begin
+        folder = "dv/tests/cases";
+        fd     = 0;
+        for (int level = 0; level < 6 && fd == 0; level++) begin
+          path   = {folder, "/", name, ".txt"};
+          fd     = $fopen(path, "r");
+          folder = {"../", folder};
+        end
+      end
+      if (fd == 0) $fatal(1, "cannot open stimulus %s", path);
+      base_ps = $time;
+      forever begin
+        int       port;
+        longint   time_ns;
+        int       gap;
+        int       lane;
+        int       error;
+        int       error_offset;
+        int       directed;
+        int       dport;
+        int       dclass;
+        int       ts_request;
+        int       ts_tag;
+        int       length;
+        int       fields;
+        arn_frame item;
+        fields = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", port, time_ns, gap, lane,
+                         error, error_offset, directed, dport, dclass, ts_request, ts_tag,
+                         length);
+        if (fields <= 0) break;
+        if (fields != 12) $fatal(1, "%s: bad frame header", path);
+        item                = new();
+        item.ingress_port   = port < 0 ? CPU_PORT : port;
+        item.ready_ps       = base_ps + time_ns * 1000;
+        item.gap_bytes      = gap;
+        item.start_lane     = lane;
+        item.error          = stim_error_e'(error);
+        item.error_offset   = error_offset;
+        item.directed       = directed != 0;
+        item.directed_port  = dport;
+        item.directed_class = dclass;
+        item.ts_request     = ts_request != 0;
+        item.ts_tag         = ts_tag;
+        for (int i = 0; i < length; i++) begin
+          int value;
+          if ($fscanf(fd, "%h", value) != 1) $fatal(1, "%s: short frame", path);
+          item.data.push_back(8'(value));
+        end
+        frames.push_back(item);
+      end
+      $fclose(fd);
+      $display("loaded %0d frames from %s", frames.size(), path);
+    endfunction
+
+    function void send_all(ref arn_frame frames[$]);
+      foreach (frames[i]) env.send(frames[i]);
+    endfunction
+
+    task run_case(string name);
+      arn_frame frames[$];
+      load_case(name, frames);
+      send_all(frames);
+      env.drain();
+    endtask
+
+    // Random locally administered station address for a port
+    function logic [47:0] station(int port, int index);
+      return {8'h02, 8'h10, 8'(port), 8'(index >> 8), 8'(index), 8'h01};
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // smoke: one port pair, 64 to 9,216 bytes, first frame flooded
+  // ---------------------------------------------------------------------------
+  class arn_test_smoke extends arn_tb_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 200_000);
+    endfunction
+
+    virtual task run();
+      env.wait_cycles(100);
+      run_case("smoke");
+      env.check_counters();
+      check(scoreboard.egress_frames[0] == 5, "port 0 did not send five frames");
+      check(scoreboard.egress_frames[1] == 5, "port 1 did not send five frames");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // traps at reset: reserved multicast and PTP redirected to the CPU
+  // ---------------------------------------------------------------------------
+  class arn_test_traps extends arn_tb_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 200_000);
+    endfunction
+
+    virtual task run();
+      scoreboard.check_timestamps = 1;
+      env.wait_cycles(100);
+      run_case("traps");
+
+      // copy instead of redirect, some reserved addresses disabled
+      env.settings.set_traps(16'h4005, TRAP_COPY, TRAP_COPY);
+      run_case("traps");
+
+      // both rules off, the frames are forwarded as usual
+      env.settings.set_traps(16'h0000, TRAP_OFF, TRAP_OFF);
+      run_case("traps");
+      env.check_counters();
+      check(scoreboard.egress_frames[CPU_PORT] >= 14, "too few trapped frames at the CPU");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // rx_errors: bad FCS, runt, oversize and error characters dropped
+  // ---------------------------------------------------------------------------
+  class arn_test_rx_errors extends arn_tb_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 200_000);
+    endfunction
+
+    virtual task run();
+      env.wait_cycles(100);
+      run_case("rx_errors");
+      env.check_counters();
+      check(scoreboard.verdicts[VERDICT_RX_ERROR] == 9, "stimulus did not hold nine bad frames");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Traffic helpers
+  // ---------------------------------------------------------------------------
+  // Frame sizes on the wire, weighted towards the ends of the range
+  function automatic int random_size(int largest = MAX_FRAME);
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 30) return 64;
+    if (pick < 70) return $urandom_range(65, 1518);
+    if (pick < 90) return $urandom_range(1519, largest);
+    return largest;
+  endfunction
+
+  virtual class arn_tb_traffic_test extends arn_tb_test;
+    function new(arn_tb_env test_env, longint watchdog);
+      super.new(test_env, watchdog);
+    endfunction
+
+    // One broadcast from each station so that every address is learned
+    task learn_stations(int stations = 1);
+      for (int index = 0; index < stations; index++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          arn_frame item;
+          item              = build_frame(48'hFFFF_FFFF_FFFF, station(p, index), 64);
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+      env.drain();
+      // lookups must not race the learning
+      env.wait_cycles(int'(model.race_ps / 2222) + 100);
+    endtask
+
+    // Rounds of a rotating permutation: in each round every port sends one
+    // frame of the same size, so no egress port is oversubscribed.
+    function void queue_permutation(int rounds, int largest = MAX_FRAME, int smallest = 0);
+      for (int round = 0; round < rounds; round++) begin
+        int size;
+        int shift;
+        size  = smallest > 0 ? smallest : random_size(largest);
+        shift = 1 + round % (NUM_PORTS - 1);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          arn_frame item;
+          int       dest;
+          dest              = (p + shift) % NUM_PORTS;
+          item              = build_frame(station(dest, 0), station(p, 0), size);
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+    endfunction
+
+    // Copies missing at the pins were all refused at admission
+    task check_refusals();
+      longint drops;
+      env.read_queue_drops(drops);
+      check(drops == scoreboard.refused,
+            $sformatf("QUEUE_DROP counters add up to %0d, %0d copies never left", drops,
+                      scoreboard.refused));
+    endtask
+
+    function void open_windows();
+      foreach (env.monitors[p]) begin
+        env.monitors[p].open_window();
+        env.rx_monitors[p].open_window();
+      end
+    endfunction
+
+    // Throughput of every port from the monitors, printed as a figure line
+    function void report_rate(string label, real min_share);
+      real total_bits;
+      real total_frames;
+      real longest_ps;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        arn_xgmii_monitor monitor;
+        real              seconds;
+        real              share;
+        real              offered;
+        monitor = env.monitors[p];
+        seconds = real'(monitor.window_last_ps - monitor.window_first_ps) * 1.0e-12;
+        share   = monitor.window_share();
+        offered = env.rx_monitors[p].window_share();
+        if (seconds > 0.0) begin
+          $display("FIGURE %s port %0d: %0d frames, %.3f Mframe/s, %.3f Gb/s of frames, line %.1f%% out, %.1f%% in",
+                   label, p, monitor.window_frames, real'(monitor.window_frames) / seconds * 1.0e-6,
+                   real'(monitor.window_bytes - monitor.window_frames * 20) * 8.0 / seconds * 1.0e-9,
+                   share * 100.0, offered * 100.0);
+        end
+        total_bits   += real'(monitor.window_bytes - monitor.window_frames * 20) * 8.0;
+        total_frames += real'(monitor.window_frames);
+        if (real'(monitor.window_last_ps - monitor.window_first_ps) > longest_ps) begin
+          longest_ps = real'(monitor.window_last_ps - monitor.window_first_ps);
+        end
+        check(share >= min_share * offered,
+              $sformatf("port %0d carried %.1f%% of the line with %.1f%% offered", p,
+                        share * 100.0, offered * 100.0));
+      end
+      check(longest_ps > 0.0, "no frames in the measurement window");
+      if (longest_ps > 0.0) begin
+        $display("FIGURE %s aggregate: %.3f Mframe/s, %.2f Gb/s of frames over %.2f us (make test)",
+                 label, total_frames / longest_ps * 1.0e6, total_bits / longest_ps * 1.0e3,
+                 longest_ps * 1.0e-6);
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // line_rate: any-to-any unicast on every port at line rate
+  // ---------------------------------------------------------------------------
+  class arn_test_line_rate extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 3_000_000);
+    endfunction
+
+    virtual task run();
+      int rounds;
+      if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+      env.wait_cycles(100);
+      learn_stations();
+      open_windows();
+      queue_permutation(rounds);
+      env.drain();
+      report_rate("line_rate", 0.99);
+
+      // minimum frames, the worst case for cell writes and completion
+      open_windows();
+      queue_permutation(rounds * 5, MAX_FRAME, 64);
+      env.drain();
+      report_rate("line_rate_64", 0.99);
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // residence: express frame from last ingress byte to first egress byte
+  // ---------------------------------------------------------------------------
+  class arn_test_residence extends arn_tb_traffic_test;
+    localparam real    CORE_PERIOD_NS = 2.2222;
+    localparam real    BYTE_TIME_NS   = 0.8;
+    localparam real    LIMIT_NS       = 120.0 * CORE_PERIOD_NS + 143.0 * BYTE_TIME_NS;
+    bit                busy_egress;
+
+    function new(arn_tb_env test_env, bit busy);
+      super.new(test_env, 400_000);
+      busy_egress = busy;
+    endfunction
+
+    // Egress port 0 is busy with a 9,216-byte frame from port 1 when the
+    // express frame from port 2 arrives, if busy_egress is set.
+    task measure(int trial, output real residence_ns);
+      arn_frame bulk;
+      arn_frame express;
+      residence_ns = -1.0;
+      if (busy_egress) begin
+        bulk              = build_frame(station(0, 0), station(1, 0), MAX_FRAME);
+        bulk.ingress_port = 1;
+        bulk.ready_ps     = $time;
+        env.send(bulk);
+        while (!(env.monitors[0].state != 0 && env.monitors[0].current != null &&
+                 env.monitors[0].current.data.size() > 16)) begin
+          env.wait_cycles(1);
+        end
+      end
+      express              = build_frame(station(0, 0), station(2, 0), 64, 1, 7);
+      express.ingress_port = 2;
+      express.ready_ps     = $time;
+      scoreboard.watch_frame = express;
+      scoreboard.watch_copy  = null;
+      env.send(express);
+      env.drain();
+      if (scoreboard.watch_copy == null) begin
+        env.error("express frame not seen at port 0");
+        return;
+      end
+      residence_ns = real'(scoreboard.watch_copy.seen_ps - express.last_byte_ps) / 1000.0;
+      $display("FIGURE residence%s trial %0d: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, make test)",
+               busy_egress ? "_busy" : "_idle", trial, residence_ns,
+               residence_ns / CORE_PERIOD_NS, residence_ns / BYTE_TIME_NS, LIMIT_NS);
+    endtask
+
+    virtual task run();
+      real worst_ns;
+      env.wait_cycles(100);
+      learn_stations();
+      worst_ns = 0.0;
+      for (int trial = 0; trial < 4; trial++) begin
+        real residence_ns;
+        measure(trial, residence_ns);
+        if (residence_ns > worst_ns) worst_ns = residence_ns;
+        env.wait_cycles($urandom_range(10, 50));
+      end
+      check(worst_ns <= LIMIT_NS,
+            $sformatf("residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+                      worst_ns, LIMIT_NS));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // reset_port: one port reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  class arn_test_reset_port extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 1_500_000);
+    endfunction
+
+    function void queue_ptp(int port, int count);
+      for (int i = 0; i < count; i++) begin
+        arn_frame item;
+        item              = build_frame(48'h011B_1900_0000, station(port, 1), 90, -1, 0,
+                                        ETYPE_PTP);
+        item.ingress_port = port;
+        item.ready_ps     = $time;
+        env.send(item);
+      end
+    endfunction
+
+    virtual task run();
+      int                victim;
+      longint            reset_start_ps;
+      bit [NUM_DEST-1:0] skip_tx;
+      scoreboard.check_timestamps = 1;
+      env.cpu_slave.ready_percent = 70;
+      env.wait_cycles(100);
+      learn_stations();
+      queue_ptp(2, 3);
+      env.drain();
+
+      for (int round = 0; round < 2; round++) begin
+        victim = 2 + round;
+        queue_permutation(30, 1518);
+        env.wait_cycles($urandom_range(3000, 6000));
+
+        // the frame on the wire at the reset is lost on both sides
+        reset_start_ps = $time;
+        scoreboard.forgive_from_ps[victim]  = reset_start_ps - 10_000;
+        scoreboard.forgive_until_ps[victim] = reset_start_ps + 2_000_000;
+        scoreboard.forgive(victim, 2);
+        scoreboard.cut_allowed[victim] = 1;
+        env.reset_port(victim, $urandom_range(4, 40));
+        access_after_reset();
+        env.drain();
+        scoreboard.cut_allowed[victim] = 0;
+
+        // timestamps still pair with their frames
+        queue_ptp(victim, 3);
+        queue_permutation(4, 1518);
+        env.drain();
+        skip_tx[victim] = 1;
+      end
+      env.check_counters(0, skip_tx);
+    endtask
+
+    // AXI4-Lite read and a CPU frame in the first core cycle after the reset
+    task access_after_reset();
+      arn_frame    item;
+      logic [31:0] data;
+      item              = build_frame(station(0, 0), station(NUM_PORTS, 7), 80);
+      item.ingress_port = CPU_PORT;
+      item.ready_ps     = $time;
+      env.send(item);
+      @(negedge env.core_vif.clk);
+      env.read(BM_STATUS, data, RESP_OKAY, 1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // reset_core: core reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  class arn_test_reset_core extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 1_500_000);
+    endfunction
+
+    virtual task run();
+      arn_frame    item;
+      logic [31:0] data;
+      longint      start_cycle;
+      int          reset_cycles;
+      env.cpu_slave.ready_percent = 70;
+      env.wait_cycles(100);
+      learn_stations();
+      queue_permutation(30, 1518);
+      env.wait_cycles($urandom_range(3000, 6000));
+
+      // Queued frames are lost and the frames on the wire are cut. Frames
+      // that arrive during the reset and the sweep are dropped unseen.
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.drivers[p].pending.delete();
+        scoreboard.cut_allowed[p]    = 1;
+        scoreboard.ignore_ingress[p] = 1;
+      end
+      scoreboard.forgive();
+      reset_cycles = $urandom_range(4, 40);
+      env.core_vif.rst_n = 0;
+      env.cpu_slave.current = null;
+
+      // a CPU frame and a register read in the first cycle after the reset,
+      // both waiting for the sweep
+      item                      = build_frame(48'hFFFF_FFFF_FFFF, station(NUM_PORTS, 7), 80);
+      item.ingress_port         = CPU_PORT;
+      item.ready_ps             = $time + longint'(reset_cycles) * 2222;
+      env.cpu_master.gap_percent = 0;
+      env.send(item);
+      env.wait_cycles(reset_cycles);
+      env.core_vif.rst_n = 1;
+      model.reset();
+      env.reset_buffer_settings();
+      scoreboard.timestamp_locked = 0;
+      start_cycle = env.cycles();
+      env.read(BM_STATUS, data, RESP_OKAY, 1);
+      $display("first register read after the core reset took %0d cycles",
+               env.cycles() - start_cycle);
+      check(data[0], "buffer STATUS read after the sweep without init done");
+      env.cpu_master.gap_percent = 20;
+      env.wait_cycles(2000);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        scoreboard.ignore_ingress[p] = 0;
+        scoreboard.cut_allowed[p]    = 0;
+      end
+
+      learn_stations();
+      queue_permutation(20, 1518);
+      env.drain();
+      env.check_counters(1, '1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // cpu_stream: traps, directed and forwarded CPU frames under backpressure
+  // ---------------------------------------------------------------------------
+  class arn_test_cpu_stream extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 1_000_000);
+    endfunction
+
+    virtual task run();
+      arn_frame stamped[$];
+      scoreboard.check_timestamps = 1;
+      env.cpu_slave.ready_percent = 35;
+      env.cpu_master.gap_percent  = 50;
+      env.wait_cycles(100);
+      learn_stations();
+
+      // directed sends to every port and class, unedited, every other one
+      // asking for its egress timestamp
+      env.write(MGMT_IRQ_MASK, 32'h1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_CLASSES; c += 3) begin
+          arn_frame item;
+          item                = build_frame(station(p, 0), station(NUM_PORTS, 1),
+                                            $urandom_range(64, 1518), (p % 2 == 0) ? 5 : -1);
+          item.ingress_port   = CPU_PORT;
+          item.directed       = 1;
+          item.directed_port  = p;
+          item.directed_class = c;
+          item.ready_ps       = $time;
+          if (stamped.size() < 15 && $urandom_range(0, 1) == 1) begin
+            item.ts_request = 1;
+            item.ts_tag     = 8'(stamped.size() * 17 + 3);
+            stamped.push_back(item);
+          end
+          env.send(item);
+        end
+      end
+
+      // forwarded sends, flooded and to learned stations
+      for (int i = 0; i < 12; i++) begin
+        arn_frame item;
+        item = build_frame(i % 3 == 0 ? 48'h0200_00AA_0001 : station(i % NUM_PORTS, 0),
+                           station(NUM_PORTS, 2), $urandom_range(64, 600));
+        item.ingress_port = CPU_PORT;
+        item.ready_ps     = $time;
+        env.send(item);
+      end
+
+      // trapped frames from every port while the CPU stream is slow
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < 3; i++) begin
+          arn_frame item;
+          item = build_frame(i == 0 ? 48'h0180_C200_000E : 48'h011B_1900_0000, station(p, 3),
+                             $urandom_range(64, 1518), -1, 0, i == 0 ? 16'h88CC : ETYPE_PTP);
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+      env.drain();
+      check_timestamps(stamped);
+      env.check_counters();
+    endtask
+
+    // Every requested tag comes back once, from its port, at one offset to
+    // the start of the frame at the pins
+    task check_timestamps(arn_frame stamped[$]);
+      bit     seen[int];
+      bit     offset_known;
+      longint offset_ps;
+      check(env.core_vif.irq === (stamped.size() > 0),
+            "irq does not follow the timestamp FIFO level");
+      forever begin
+        bit     valid;
+        int     port;
+        int     tag;
+        longint stamp_ns;
+        bit     found;
+        env.pop_timestamp(valid, port, tag, stamp_ns);
+        if (!valid) break;
+        found = 0;
+        foreach (stamped[i]) begin
+          if (stamped[i].ts_tag != tag) continue;
+          found = 1;
+          check(!seen.exists(tag), $sformatf("timestamp tag %0d reported twice", tag));
+          seen[tag] = 1;
+          check(port == stamped[i].directed_port,
+                $sformatf("timestamp tag %0d from port %0d, sent to port %0d", tag, port,
+                          stamped[i].directed_port));
+          if (!offset_known) begin
+            offset_known = 1;
+            offset_ps    = stamp_ns * 1000 - stamped[i].egress_start_ps;
+          end else begin
+            longint delta_ps;
+            delta_ps = stamp_ns * 1000 - stamped[i].egress_start_ps - offset_ps;
+            check(delta_ps < 20_000 && delta_ps > -20_000,
+                  $sformatf("egress timestamp of tag %0d is %0d ps off the others", tag,
+                            delta_ps));
+          end
+        end
+        check(found, $sformatf("timestamp with unknown tag %0d", tag));
+      end
+      check(seen.size() == stamped.size(),
+            $sformatf("%0d of %0d egress timestamps reported", seen.size(), stamped.size()));
+      env.wait_cycles(4);
+      check(env.core_vif.irq === 1'b0, "irq still high with the timestamp FIFO empty");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // buffer_exhaust: broadcast from every port until admission refuses
+  // ---------------------------------------------------------------------------
+  class arn_test_buffer_exhaust extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 3_000_000);
+    endfunction
+
+    virtual task run();
+      int frames;
+      if (!$value$plusargs("FRAMES=%d", frames)) frames = 24;
+      env.cpu_slave.ready_percent = 50;
+      env.wait_cycles(100);
+      for (int q = 0; q < NUM_QUEUES; q++) env.settings.set_queue_reserve(q, 2, 1);
+      scoreboard.lossy = 1;
+      for (int i = 0; i < frames; i++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          arn_frame item;
+          item              = build_frame(48'hFFFF_FFFF_FFFF, station(p, 0),
+                                          i % 4 == 3 ? 64 : MAX_FRAME);
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+      env.drain(2_000_000, 20_000);
+      scoreboard.final_check();
+      $display("buffer_exhaust: %0d copies refused", scoreboard.refused);
+      check(scoreboard.refused > 0, "flooding never filled the buffer");
+      check_refusals();
+      env.check_counters(0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // port_scaling: every port at line rate above the core limit, CPU frames pass
+  // ---------------------------------------------------------------------------
+  class arn_test_port_scaling extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 3_000_000);
+    endfunction
+
+    // The core path carries 450 million cells a second in each direction.
+    function real limit_share(int wire_bytes);
+      real cells;
+      real offered;
+      cells   = real'((wire_bytes - 4 + CELL_BYTES - 1) / CELL_BYTES);
+      offered = real'(NUM_PORTS) * 10.0e9 / (8.0 * real'(wire_bytes + 20));
+      return offered * cells > 450.0e6 ? 450.0e6 / (offered * cells) : 1.0;
+    endfunction
+
+    virtual task run();
+      int sizes[2] = '{69, 1518};
+      env.wait_cycles(100);
+      learn_stations();
+      scoreboard.lossy = 1;
+      foreach (sizes[k]) begin
+        real share;
+        share = limit_share(sizes[k]);
+        $display("port_scaling: %0d ports of %0d-byte frames, core limit allows %.1f%% of the line",
+                 NUM_PORTS, sizes[k], share * 100.0);
+        open_windows();
+        queue_permutation(sizes[k] < 200 ? 400 : 40, MAX_FRAME, sizes[k]);
+        // CPU frames must get through under full load
+        for (int i = 0; i < 8; i++) begin
+          arn_frame item;
+          item                = build_frame(station(0, 0), station(NUM_PORTS, 1), 200);
+          item.ingress_port   = CPU_PORT;
+          item.directed       = 1;
+          item.directed_port  = i % NUM_PORTS;
+          item.directed_class = 7;
+          item.ready_ps       = $time + longint'(i) * 2_000_000;
+          env.send(item);
+        end
+        env.drain();
+        report_rate($sformatf("port_scaling_%0d", sizes[k]), 0.98 * share);
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // learning: learning, station moves, flooding, learn enables and aging
+  // ---------------------------------------------------------------------------
+  class arn_test_learning extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 2_000_000);
+    endfunction
+
+    task send_one(int port, logic [47:0] dest, logic [47:0] source, int size = 64);
+      arn_frame item;
+      item              = build_frame(dest, source, size);
+      item.ingress_port = port;
+      item.ready_ps     = $time;
+      env.send(item);
+      env.drain();
+      env.wait_cycles(int'(model.race_ps / 2222) + 50);
+    endtask
+
+    virtual task run();
+      logic [47:0] a;
+      logic [47:0] b;
+      logic [47:0] c;
+      logic [47:0] d;
+      logic [47:0] e;
+      logic [47:0] f;
+      longint      period_ps;
+      a = 48'h0200_0000_000A;
+      b = 48'h0200_0000_000B;
+      c = 48'h0200_0000_000C;
+      d = 48'h0200_0000_000D;
+      e = 48'h0200_0000_000E;
+      f = 48'h0200_0000_000F;
+      env.wait_cycles(100);
+
+      // unknown, learned, group and moved stations
+      send_one(0, b, a);
+      send_one(1, a, b);
+      send_one(2, a, c, 1518);
+      send_one(0, 48'h0100_5E00_0001, a);
+      send_one(0, b, a, 9216);
+      send_one(3, c, a);
+      send_one(1, a, b);
+      send_one(2, a, c);
+
+      // a group source address is never learned
+      send_one(4, b, 48'h0300_0000_0044);
+
+      // a static entry is neither moved by learning nor aged
+      env.settings.add_static(1, 48'h0200_0000_0099, 5);
+      send_one(2, 48'h0200_0000_0099, c);
+      send_one(6, a, 48'h0200_0000_0099);
+      send_one(2, 48'h0200_0000_0099, c, 1518);
+
+      // learning off on port 5
+      env.settings.set_port(5, 1, 0, 0);
+      send_one(5, b, d);
+      send_one(1, d, b);
+
+      // aging: e goes quiet, f keeps talking
+      env.settings.set_aging(1);
+      period_ps = model.aging_ps;
+      send_one(6, b, e);
+      send_one(7, b, f);
+      send_one(1, e, b);
+      for (int i = 0; i < 5; i++) begin
+        env.wait_cycles(int'(period_ps / 2 / 2222));
+        send_one(7, b, f);
+        send_one(1, f, b);
+      end
+      send_one(1, e, b);
+      check(model.fdb.size() > 0, "model learned nothing");
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // vlan_edit: membership, PVID, tag add, strip, rewrite and PCP remap
+  // ---------------------------------------------------------------------------
+  class arn_test_vlan_edit extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 1_000_000);
+    endfunction
+
+    virtual task run();
+      bit [NUM_DEST-1:0] member;
+      bit [NUM_DEST-1:0] untagged;
+      env.wait_cycles(100);
+
+      // VLAN 10: ports 0 to 2, port 0 untagged. VLAN 20: ports 2, 3 and the CPU.
+      member      = '0;
+      untagged    = '0;
+      member[0]   = 1;
+      member[1]   = 1;
+      member[2]   = 1;
+      untagged[0] = 1;
+      env.settings.set_vlan(10, member, untagged, 1);
+      member           = '0;
+      untagged         = '0;
+      member[2]        = 1;
+      member[3]        = 1;
+      member[CPU_PORT] = 1;
+      untagged[3]      = 1;
+      env.settings.set_vlan(20, member, untagged, 1);
+      env.settings.set_port(0, 10, 3, 1);
+      env.settings.set_port(3, 20, 6, 1);
+      for (int prio = 0; prio < 8; prio++) begin
+        env.settings.set_pcp_remap(1, prio, 7 - prio);
+        env.settings.set_priority_class(2, prio, prio / 2);
+      end
+      run_case("vlan_edit");
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // drop_storm: bad frames at line rate on every port beside a clean stream
+  // ---------------------------------------------------------------------------
+  class arn_test_drop_storm extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 2_000_000);
+    endfunction
+
+    virtual task run();
+      int frames;
+      if (!$value$plusargs("FRAMES=%d", frames)) frames = 300;
+      env.wait_cycles(100);
+      learn_stations();
+      for (int i = 0; i < frames; i++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          arn_frame item;
+          // every fifth frame of port 0 is a good one to port 1
+          if (p == 0 && i % 5 == 0) begin
+            item = build_frame(station(1, 0), station(0, 0), 64 + i % 64, 1, 7);
+          end else begin
+            item       = build_frame(station((p + 1) % NUM_PORTS, 0), station(p, 0),
+                                     i % 16 == 15 ? 1518 : 64);
+            item.error = i % 7 == 3 ? STIM_ERROR_CHAR : STIM_BAD_FCS;
+            item.error_offset = 20;
+          end
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+      env.drain();
+      check(scoreboard.verdicts[VERDICT_RX_ERROR] > 0, "no bad frames were sent");
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // flood_load: one port floods minimum frames while the others run unicast
+  // ---------------------------------------------------------------------------
+  class arn_test_flood_load extends arn_tb_traffic_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 2_000_000);
+    endfunction
+
+    virtual task run();
+      int frames;
+      if (!$value$plusargs("FRAMES=%d", frames)) frames = 400;
+      env.cpu_slave.ready_percent = 100;
+      env.wait_cycles(100);
+      learn_stations();
+
+      // flood copies may be refused by congested egress queues, unicast may not
+      scoreboard.lossy_port[0] = 1;
+      for (int i = 0; i < frames; i++) begin
+        arn_frame item;
+        item              = build_frame(48'hFFFF_FFFF_FFFF, station(0, 0), 64);
+        item.ingress_port = 0;
+        item.ready_ps     = $time;
+        env.send(item);
+      end
+      for (int round = 0; round < frames / 8; round++) begin
+        int size;
+        int shift;
+        size  = $urandom_range(0, 3) == 0 ? 64 : $urandom_range(64, 1518);
+        shift = 1 + round % (NUM_PORTS - 2);
+        for (int p = 1; p < NUM_PORTS; p++) begin
+          arn_frame item;
+          int       dest;
+          dest              = 1 + (p - 1 + shift) % (NUM_PORTS - 1);
+          item              = build_frame(station(dest, 0), station(p, 0), size, 1, 7);
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+        end
+      end
+      env.drain();
+      scoreboard.final_check();
+      $display("flood_load: %0d flood copies refused", scoreboard.refused);
+      check_refusals();
+      env.check_counters(0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // regs_header: every register of arn_regs.h read back at its reset value
+  // ---------------------------------------------------------------------------
+  class arn_test_regs_header extends arn_tb_test;
+    string       names[$];
+    logic [23:0] addresses[$];
+    logic [31:0] values[$];
+
+    function new(arn_tb_env test_env);
+      super.new(test_env, 200_000);
+    endfunction
+
+    function void add_register(string name, logic [23:0] address, logic [31:0] value);
+      names.push_back(name);
+      addresses.push_back(address);
+      values.push_back(value);
+    endfunction
+
+    // Port blocks repeat every 64 KiB, once per port of the build
+    function void add_port_register(string name, logic [23:0] address, logic [31:0] value);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        add_register($sformatf("%s[%0d]", name, p), address + 24'(p) * 24'h1_0000, value);
+      end
+    endfunction
+
+    // Table printed by a C program built against the header
+    function void fill();
+`ifdef ARN_TB_REGS_TABLE
+`include "arn_regs_table.svh"
+`endif
+    endfunction
+
+    virtual task run();
+      env.wait_cycles(100);
+      fill();
+      check(names.size() > 0, "no register table from arn_regs.h was compiled in");
+      foreach (names[i]) begin
+        logic [31:0] expected;
+        logic [31:0] value;
+        expected = values[i];
+        // The header gives the default build. The status registers can only
+        // be read once the sweep is done, so they show its outcome.
+        case (names[i])
+          "MGMT_NUM_PORTS":            expected = NUM_PORTS;
+          "MGMT_BUFFER_BYTES":         expected = BUFFER_BYTES;
+          "MGMT_NUM_STREAMS":          expected = NUM_STREAMS;
+          "BUFFER_MANAGER_STATUS":     expected = 32'h1;
+          "QUEUE_MANAGER_STATUS":      expected = 32'h1;
+          "QUEUE_MANAGER_FREE_DESC":   expected = NUM_DESC;
+          default:                     ;
+        endcase
+        env.read(addresses[i], value);
+        check(value == expected, $sformatf("%s at %06h reads %08h, header reset %08h", names[i],
+                                           addresses[i], value, expected));
+      end
+      $display("regs_header: %0d registers compared", names.size());
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // axil_access: AXI4-Lite responses, strobes and overlapping accesses
+  // ---------------------------------------------------------------------------
+  class arn_test_axil_access extends arn_tb_test;
+    function new(arn_tb_env test_env);
+      super.new(test_env, 200_000);
+    endfunction
+
+    virtual task run();
+      logic [31:0] value;
+      logic [31:0] pattern;
+      logic [1:0]  response;
+      env.wait_cycles(10);
+
+      // scratch register, full and partial strobes
+      for (int i = 0; i < 8; i++) begin
+        pattern = $urandom();
+        env.write(MGMT_SCRATCH, pattern);
+        env.read(MGMT_SCRATCH, value);
+        check(value == pattern, $sformatf("SCRATCH reads %08h after writing %08h", value, pattern));
+      end
+      env.write(MGMT_SCRATCH, ~pattern, RESP_SLVERR, 4'b0011);
+      env.read(MGMT_SCRATCH, value);
+      check(value == pattern, "a write with a partial strobe changed SCRATCH");
+
+      // unknown offsets, read-only registers and unmapped blocks
+      env.read(MGMT_BASE + 24'h0FFC, value, RESP_SLVERR);
+      check(value == 0, "rdata not 0 with SLVERR");
+      env.write(MGMT_BASE + 24'h0FFC, 32'h1, RESP_SLVERR);
+      env.write(MGMT_ID, 32'h0);
+      env.read(MGMT_ID, value);
+      check(value == 32'h4152_4E54, "a write changed the read-only ID register");
+      env.write(BM_SHARED_USED, 32'h5, RESP_SLVERR);
+      env.read(24'h07_0000, value, RESP_DECERR);
+      check(value == 0, "rdata not 0 with DECERR");
+      env.write(24'h0F_0000, 32'h1, RESP_DECERR);
+      if (NUM_PORTS < 16) begin
+        env.read(24'h10_0000 + 24'(NUM_PORTS) * 24'h1_0000, value, RESP_DECERR);
+        env.read(24'h20_0000 + 24'(NUM_PORTS) * 24'h1_0000, value, RESP_DECERR);
+      end
+
+      // a write and a read outstanding together
+      for (int i = 0; i < 16; i++) begin
+        logic [31:0] first;
+        pattern = $urandom();
+        env.read(MGMT_SCRATCH, first);
+        fork
+          env.write(MGMT_SCRATCH, pattern);
+          env.read(MGMT_SCRATCH, value);
+        join
+        check(value == first || value == pattern,
+              $sformatf("SCRATCH read %08h beside a write of %08h over %08h", value, pattern,
+                        first));
+        env.read(MGMT_SCRATCH, value);
+        check(value == pattern, "SCRATCH lost an overlapping write");
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  function automatic arn_tb_test create_test(string name, arn_tb_env env);
+    arn_test_smoke          smoke;
+    arn_test_traps          traps;
+    arn_test_rx_errors      rx_errors;
+    arn_test_line_rate      line_rate;
+    arn_test_residence      residence;
+    arn_test_reset_port     reset_port;
+    arn_test_reset_core     reset_core;
+    arn_test_cpu_stream     cpu_stream;
+    arn_test_buffer_exhaust buffer_exhaust;
+    arn_test_port_scaling   port_scaling;
+    arn_test_learning       learning;
+    arn_test_vlan_edit      vlan_edit;
+    arn_test_drop_storm     drop_storm;
+    arn_test_flood_load     flood_load;
+    arn_test_regs_header    regs_header;
+    arn_test_axil_access    axil_access;
+    case (name)
+      "smoke":          begin smoke = new(env);          return smoke;          end
+      "traps":          begin traps = new(env);          return traps;          end
+      "rx_errors":      begin rx_errors = new(env);      return rx_errors;      end
+      "line_rate":      begin line_rate = new(env);      return line_rate;      end
+      "residence_idle": begin residence = new(env, 0);   return residence;      end
+      "residence_busy": begin residence = new(env, 1);   return residence;      end
+      "reset_port":     begin reset_port = new(env);     return reset_port;     end
+      "reset_core":     begin reset_core = new(env);     return reset_core;     end
+      "cpu_stream":     begin cpu_stream = new(env);     return cpu_stream;     end
+      "buffer_exhaust": begin buffer_exhaust = new(env); return buffer_exhaust; end
+      "port_scaling":   begin port_scaling = new(env);   return port_scaling;   end
+      "learning":       begin learning = new(env);       return learning;       end
+      "vlan_edit":      begin vlan_edit = new(env);      return vlan_edit;      end
+      "drop_storm":     begin drop_storm = new(env);     return drop_storm;     end
+      "flood_load":     begin flood_load = new(env);     return flood_load;     end
+      "regs_header":    begin regs_header = new(env);    return regs_header;    end
+      "axil_access":    begin axil_access = new(env);    return axil_access;    end
+      default:          return null;
+    endcase
+  endfunction
+
+endpackage
