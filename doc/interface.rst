@@ -230,6 +230,14 @@ Core        Every core register, table and counter returns to its reset
             core reset and the initialisation sweep are dropped.
 =========== ==================================================================
 
+A port reset keeps the frames in the port's queues, but a frame already
+read into the port's transmit FIFO is lost whether or not it had started on
+the wire. A frame whose start arrives while the joint reset of the port's
+FIFOs is still in progress, which ends at most 200 ns after the port reset is
+released, is dropped. Every later frame is received. A core reset in the
+middle of a frame on ``m_axis_cpu`` cuts it without ``tlast``, and the next
+frame starts cleanly after the sweep.
+
 After the core reset ends, the initialisation sweep clears the tables and
 fills the free lists. ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready`` and ``s_axis_cpu_tready`` stay low until it is done, so an

@@ -78,7 +78,10 @@ until the first sweep is done.
 A counter is selected by ``index = port x 64 + id``. The port is 0 to
 ``NUM_PORTS - 1`` for the port MACs and ``NUM_PORTS`` for the CPU port. The
 counter ids are listed in the following table. A byte counter adds the frame
-length plus 4 for the FCS.
+length plus 4 for the FCS, on the CPU port too. RX_FRAMES counts every frame
+that passed the lookup, including a frame whose copies were all refused at
+admission, and such refusals are counted per copy in QUEUE_DROP. RX_QUEUE_FULL
+therefore stays 0 in this release.
 
 ========== =============== =====================================================
 Id         Name            Counted event
