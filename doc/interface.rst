@@ -131,8 +131,8 @@ learning enable. A frame whose ingress port is not a member of its VLAN is
 dropped and counted. The destination set of a member frame is found as
 follows.
 
-* The FDB is searched for {VID, destination address}. A hit gives one
-  destination port.
+* The FDB is searched for {VID, destination address} as it stands when the
+  frame's first word arrives. A hit gives one destination port.
 * A miss, and every frame to a group address, is flooded to every member of
   the VLAN.
 * The ingress port is always removed from the destination set, and so is

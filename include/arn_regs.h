@@ -159,7 +159,7 @@
  * included) at offset + port x stride.
  */
 #define ARN_FORWARD_STATUS_OFFSET               0x000u
-#define ARN_FORWARD_STATUS_RESET                0x00000000u
+#define ARN_FORWARD_STATUS_RESET                0x00000001u
 #define ARN_FORWARD_AGE_PERIOD_OFFSET           0x004u
 #define ARN_FORWARD_AGE_PERIOD_RESET            0x001F6EA1u
 #define ARN_FORWARD_TRAP_MASK_OFFSET            0x008u

@@ -93,7 +93,7 @@ registers are listed below.
 ========= ================== ====== ========== ==================================================
 Offset    Name               Access Reset      Description
 ========= ================== ====== ========== ==================================================
-0x000     ``STATUS``         RO     0x0        Bit 0: initialisation sweep done
+0x000     ``STATUS``         RO     0x1        Bit 0: initialisation sweep done
 0x004     ``AGE_PERIOD``     RW     0x1F6EA1   Aging period in units of 65,536 cycles, 0 disables
 0x008     ``TRAP_MASK``      RW     0xFFFF     Bit n enables DA 01-80-C2-00-00-0n
 0x00C     ``TRAP_CTRL``      RW     0x2        Trap actions, section 4.1
