@@ -1308,6 +1308,45 @@ module tb_fwd;
     $display("case random: done, %0d records", records);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Aging sweep pacing
+  // ---------------------------------------------------------------------------
+  // Visits are timed at the aging timer's due pulse, because the engine may
+  // take a due visit up to 64 cycles later.
+  localparam longint AGE_VISIT = 32;                         // cycles, AGE_PERIOD of 1
+
+  bit     sweep_watch;
+  longint sweep_last_due;
+  int     sweep_visits;
+  int     sweep_pads;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      sweep_pads <= 0;
+    end
+    if (!sweep_watch) begin
+      sweep_last_due <= -1;
+      sweep_visits   <= 0;
+    end else if (u_dut.u_fdb.u_aging.tick) begin
+      if (sweep_last_due >= 0) begin
+        if (cycle - sweep_last_due == AGE_VISIT + SWEEP_PAD) begin
+          if (sweep_pads > 0 && sweep_visits != arn_fwd_pkg::FDB_BUCKETS - 1) begin
+            $fatal(1, "aging sweep of %0d visits between pauses, expected %0d",
+                   sweep_visits + 1, arn_fwd_pkg::FDB_BUCKETS);
+          end
+          sweep_pads   <= sweep_pads + 1;
+          sweep_visits <= 0;
+        end else if (cycle - sweep_last_due == AGE_VISIT) begin
+          sweep_visits <= sweep_visits + 1;
+        end else begin
+          $fatal(1, "aging visits %0d cycles apart, expected %0d or %0d after the last index",
+                 cycle - sweep_last_due, AGE_VISIT, AGE_VISIT + SWEEP_PAD);
+        end
+      end
+      sweep_last_due <= cycle;
+    end
+  end
+
   // Aging with the shortest period
   task automatic case_aging();
     longint period;
@@ -1316,6 +1355,7 @@ module tb_fwd;
     period = AGE_UNIT + SWEEP_PAD;
     fdb_insert(1, station(70), 4 % NUM_PORTS, 1);
     reg_write(ADDR_AGE_PERIOD, 1);
+    sweep_watch = 1'b1;
     send_one(port_frame(port_channel(1, 0), MAC_BROADCAST, station(71), TAG_NONE, 0, 0, 64));
     send_one(port_frame(port_channel(2, 0), MAC_BROADCAST, station(72), TAG_NONE, 0, 0, 64));
     learned = cycle;
@@ -1343,6 +1383,12 @@ module tb_fwd;
     check_fdb(1, station(71), "aged after two periods");
     check_fdb(1, station(72), "refreshed entry kept");
     check_fdb(1, station(70), "static entry kept");
+    sweep_watch = 1'b0;
+    if (sweep_pads < 2) begin
+      $fatal(1, "aging sweep paused %0d times in two periods", sweep_pads);
+    end
+    $display("case aging: %0d sweep pauses of %0d cycles, visits every %0d cycles",
+             sweep_pads, SWEEP_PAD, AGE_VISIT);
     reg_write(ADDR_AGE_PERIOD, 0);
     $display("case aging: done");
   endtask
@@ -1361,6 +1407,7 @@ module tb_fwd;
     mgmt_fwd_cpu_user  = '0;
     mgmt_fwd_req       = '0;
     init_done          = 1'b0;
+    sweep_watch        = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       send_word[c]    = 0;
       monitor_word[c] = 0;

@@ -1272,6 +1272,58 @@ module tb_mac;
     $display("case tx_threshold: done");
 
     // -------------------------------------------------------------------------
+    // Transmit underrun
+    // -------------------------------------------------------------------------
+    // The writer stops inside a frame once the start threshold is met. The
+    // frame must end with an error character, its late words must be dropped,
+    // and the next frame must be sent whole. The checker's no-underrun
+    // assertion states the reader's guarantee, so it is turned off around
+    // this deliberate underrun only.
+    for (int ch = 0; ch < 2; ch++) begin
+      tx_word_t held_words [$];
+      int       held_ids [$];
+      int       starved_id;
+      int       aborted_before;
+      int       good_before;
+      int       guard;
+      held_words.delete();
+      held_ids.delete();
+      $assertoff(0, u_dut.u_tx.u_tx_checker.a_no_underrun);
+      aborted_before = tx_aborted;
+      good_before    = tx_good;
+      starved_id     = tx_next_id;
+      tx_queue(ch, 600, 1'b0);
+      while (tx_words[ch].size() > 8) begin
+        held_words.push_front(tx_words[ch].pop_back());
+        held_ids.push_front(tx_word_ids[ch].pop_back());
+      end
+      guard = 0;
+      while (tx_aborted == aborted_before) begin
+        @(posedge core_clk);
+        guard++;
+        if (guard > 20_000) begin
+          fail($sformatf("starved frame %0d on channel %0d never ended with an error character",
+                         starved_id, ch));
+        end
+      end
+      if (tx_good != good_before) begin
+        fail($sformatf("starved frame %0d on channel %0d ended good", starved_id, ch));
+      end
+      tx_expect[starved_id].optional = 1'b1;
+      wait_core(200);
+      $asserton(0, u_dut.u_tx.u_tx_checker.a_no_underrun);
+      tx_words[ch]    = {tx_words[ch], held_words};
+      tx_word_ids[ch] = {tx_word_ids[ch], held_ids};
+      tx_queue(ch, 300, 1'b0);
+      wait_tx_drained();
+      if (tx_good != good_before + 1 || tx_aborted != aborted_before + 1) begin
+        fail($sformatf("after the underrun on channel %0d: %0d good, %0d aborted, expected 1 and 1",
+                       ch, tx_good - good_before, tx_aborted - aborted_before));
+      end
+    end
+    $display("case tx_underrun: frame cut with an error character and the next sent whole on both channels");
+
+    // -------------------------------------------------------------------------
     // Port reset alone, mid-frame in both directions
     // -------------------------------------------------------------------------
     for (int round = 0; round < 6; round++) begin

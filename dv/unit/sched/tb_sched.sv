@@ -583,6 +583,50 @@ module tb_sched;
     reg_write(REG_SLOPE + 16'(4 * 3), 0);
   endtask
 
+  // With the queue empty a negative credit recovers at idleSlope and stops at
+  // zero. The credit is sampled every cycle because the step onto zero lasts
+  // one cycle.
+  task automatic case_cbs_empty_recovery();
+    localparam int CLASS = 4;
+    logic [1:0] modes [NUM_CLASSES];
+    longint slope;
+    longint previous;
+    longint current;
+    longint expected;
+    int     steps;
+    int     settled;
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    modes[CLASS] = CBS;
+    set_modes(modes);
+    slope = longint'($ceil(5.0e9 / CORE_HZ * 65536.0));
+    reg_write(REG_SLOPE + 16'(4 * CLASS), 32'(slope));
+    restart();
+    tb_q[CLASS].push_back(plain(1000));
+    while (picks.size() < 1) idle(1);
+    idle(SETTLE_SLACK + 4);
+    if (tb_q[CLASS].size() != 0 || qm_sch_head_valid[CLASS]) fail("class still queued");
+    previous = longint'($signed(dut.status_credit[CLASS]));
+    if (previous >= 0) fail("credit not negative after a frame");
+    steps   = 0;
+    settled = 0;
+    while (settled < 64) begin
+      idle(1);
+      current  = longint'($signed(dut.status_credit[CLASS]));
+      expected = (previous + slope < 0) ? previous + slope : 0;
+      if (current != expected) begin
+        fail($sformatf("empty class credit %0d after %0d, expected %0d", current, previous, expected));
+      end
+      if (current == 0) settled++;
+      previous = current;
+      steps++;
+      if (steps > 100000) fail("credit did not recover");
+    end
+    reg_read_expect(REG_CREDIT + 16'(4 * CLASS), '0);
+    $display("case cbs empty recovery: credit back to zero in %0d cycles at %0d/65536 bits a cycle",
+             steps - settled, slope);
+    reg_write(REG_SLOPE + 16'(4 * CLASS), 0);
+  endtask
+
   // A closed gate holds the credit, negative or not.
   task automatic case_cbs_gate();
     logic [1:0] modes [NUM_CLASSES];
@@ -786,6 +830,7 @@ module tb_sched;
     case_cbs_rate();
     case_cbs_idle_recovery();
     case_cbs_gate();
+    case_cbs_empty_recovery();
     case_mixed_random();
 
     $display("PASS");
