@@ -17,6 +17,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+EQUIVALENT = "dv/mutants_equivalent.tsv"
 HEADER = (
     "# Deliberate test bugs. Each row is one fault applied to a copy of the\n"
     "# tree and run against its test; it never enters the product.\n"
@@ -169,8 +170,25 @@ def run_one(row):
     return ident, "pass", "killed"
 
 
+def read_equivalent():
+    rows = {}
+    if os.path.exists(EQUIVALENT):
+        for line in open(EQUIVALENT):
+            if line.startswith("#") or not line.strip():
+                continue
+            ident, status, reason = line.rstrip("\n").split("\t")
+            rows[ident] = (status, reason)
+    waived = sum(1 for status, _ in rows.values() if status == "waived")
+    return rows, waived
+
+
 def run(jobs):
     rows = read_table()
+    os.makedirs("build/results", exist_ok=True)
+    equivalent, waived = read_equivalent()
+    if waived > 2:
+        print(f"{waived} mutants waived, at most two are allowed")
+        open("build/results/mutants-waivers.fail", "w").close()
     os.makedirs("build/results", exist_ok=True)
     if not rows:
         print("mutant table is empty")
@@ -178,7 +196,13 @@ def run(jobs):
         return
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, verdict, note in pool.map(run_one, rows):
-            for stale in ("pass", "fail"):
+            if note == "survived" and ident in equivalent:
+                status, reason = equivalent[ident]
+                verdict, note = "known", f"survived, {'proved equivalent with eqy' if status == 'eqy' else 'waived'}: {reason}"
+            elif ident in equivalent:
+                note += ", listed as equivalent but killed: remove it from the list"
+                verdict = "fail"
+            for stale in ("pass", "fail", "known"):
                 path = f"build/results/mutant-{ident}.{stale}"
                 if os.path.exists(path):
                     os.remove(path)
