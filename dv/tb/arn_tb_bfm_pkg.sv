@@ -227,6 +227,8 @@ package arn_tb_bfm_pkg;
     longint                 window_bytes;
     longint                 window_first_ps;
     longint                 window_last_ps;
+    longint                 window_first_bytes;
+    longint                 window_last_bytes;
 
     function new(int port_index, bit receive, virtual arn_tb_xgmii_if port_vif,
                  virtual arn_tb_core_if core, string pcap_path);
@@ -252,6 +254,19 @@ package arn_tb_bfm_pkg;
       return real'(window_bytes) * 800.0 / span_ps;
     endfunction
 
+    // Line share of an egress window that started one stored frame late
+    // and ends one stored frame late. Store and forward shifts the window by
+    // the difference between the last and the first frame, so that
+    // difference is taken out before the share is compared with the offer.
+    function real forwarded_share();
+      real span_ps;
+      if (window_frames == 0) return 0.0;
+      span_ps = real'(window_last_ps - window_first_ps) + 800.0 * AVERAGE_GAP
+              - 800.0 * real'(window_last_bytes - window_first_bytes);
+      if (span_ps <= 0.0) return 0.0;
+      return real'(window_bytes) * 800.0 / span_ps;
+    endfunction
+
     function void error(string text);
       errors++;
       $display("ERROR %0t xgmii %s %0d: %s", $time, receive_side ? "rx" : "tx", port, text);
@@ -264,10 +279,14 @@ package arn_tb_bfm_pkg;
       pcap.write(current.data, current.start_ps);
       frames++;
       if (window_open) begin
-        if (window_frames == 0) window_first_ps = current.start_ps;
+        if (window_frames == 0) begin
+          window_first_ps    = current.start_ps;
+          window_first_bytes = current.data.size() + 8 + AVERAGE_GAP;
+        end
         window_frames++;
-        window_bytes  += current.data.size() + 8 + AVERAGE_GAP;
-        window_last_ps = time_ps;
+        window_bytes      += current.data.size() + 8 + AVERAGE_GAP;
+        window_last_ps     = time_ps;
+        window_last_bytes  = current.data.size() + 8 + AVERAGE_GAP;
       end
       if (listener != null) listener.egress_frame(current);
       current = null;

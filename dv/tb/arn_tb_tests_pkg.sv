@@ -240,10 +240,17 @@ package arn_tb_tests_pkg;
     endfunction
 
     // Throughput of every port from the monitors, printed as a figure line
-    function void report_rate(string label, real min_share);
+    function void report_rate(string label, real min_share, bit pace_check = 0);
       real total_bits;
       real total_frames;
       real longest_ps;
+      real rx_last_ps;
+      rx_last_ps = 0.0;
+      foreach (env.rx_monitors[q]) begin
+        if (real'(env.rx_monitors[q].window_last_ps) > rx_last_ps) begin
+          rx_last_ps = real'(env.rx_monitors[q].window_last_ps);
+        end
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         arn_xgmii_monitor monitor;
         real              seconds;
@@ -254,19 +261,35 @@ package arn_tb_tests_pkg;
         share   = monitor.window_share();
         offered = env.rx_monitors[p].window_share();
         if (seconds > 0.0) begin
-          $display("FIGURE %s port %0d: %0d frames, %.3f Mframe/s, %.3f Gb/s of frames, line %.1f%% out, %.1f%% in",
+          $display("FIGURE %s port %0d: %0d frames, %.3f Mframe/s, %.3f Gb/s of frames, line %.1f%% out (%.1f%% less store and forward), %.1f%% in",
                    label, p, monitor.window_frames, real'(monitor.window_frames) / seconds * 1.0e-6,
                    real'(monitor.window_bytes - monitor.window_frames * 20) * 8.0 / seconds * 1.0e-9,
-                   share * 100.0, offered * 100.0);
+                   share * 100.0, monitor.forwarded_share() * 100.0, offered * 100.0);
         end
         total_bits   += real'(monitor.window_bytes - monitor.window_frames * 20) * 8.0;
         total_frames += real'(monitor.window_frames);
         if (real'(monitor.window_last_ps - monitor.window_first_ps) > longest_ps) begin
           longest_ps = real'(monitor.window_last_ps - monitor.window_first_ps);
         end
-        check(share >= min_share * offered,
-              $sformatf("port %0d carried %.1f%% of the line with %.1f%% offered", p,
-                        share * 100.0, offered * 100.0));
+        if (pace_check) begin
+          // At full offer each egress frame waits for its own arrival, so the
+          // window share depends on the order of sizes. The egress must keep
+          // pace instead: it may end no later than one stored frame plus a
+          // fixed allowance after the ingress, however long the run.
+          real lag_ps;
+          real bound_ps;
+          lag_ps   = real'(monitor.window_last_ps) - rx_last_ps;
+          bound_ps = 800.0 * real'(monitor.window_last_bytes) + 2.0e6;
+          $display("FIGURE %s port %0d: egress ends %.1f ns after ingress (bound %.1f ns)",
+                   label, p, lag_ps * 1.0e-3, bound_ps * 1.0e-3);
+          check(lag_ps <= bound_ps,
+                $sformatf("port %0d egress ended %.1f ns after ingress, more than %.1f ns",
+                          p, lag_ps * 1.0e-3, bound_ps * 1.0e-3));
+        end else begin
+          check(monitor.forwarded_share() >= min_share * offered,
+                $sformatf("port %0d carried %.1f%% of the line (%.1f%% less store and forward) with %.1f%% offered",
+                          p, share * 100.0, monitor.forwarded_share() * 100.0, offered * 100.0));
+        end
       end
       check(longest_ps > 0.0, "no frames in the measurement window");
       if (longest_ps > 0.0) begin
@@ -293,13 +316,13 @@ package arn_tb_tests_pkg;
       open_windows();
       queue_permutation(rounds);
       env.drain();
-      report_rate("line_rate", 0.99);
+      report_rate("line_rate", 0.99, 1);
 
       // minimum frames, the worst case for cell writes and completion
       open_windows();
       queue_permutation(rounds * 5, MAX_FRAME, 64);
       env.drain();
-      report_rate("line_rate_64", 0.99);
+      report_rate("line_rate_64", 0.99, 1);
       env.check_counters();
     endtask
   endclass
