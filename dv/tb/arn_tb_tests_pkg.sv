@@ -552,7 +552,7 @@ package arn_tb_tests_pkg;
           item.ready_ps       = $time;
           if (stamped.size() < 15 && $urandom_range(0, 1) == 1) begin
             item.ts_request = 1;
-            item.ts_tag     = 8'(stamped.size() * 17 + 3);
+            item.ts_tag     = (stamped.size() * 17 + 3) & 'hFF;
             stamped.push_back(item);
           end
           env.send(item);
