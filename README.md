@@ -1,0 +1,85 @@
+# Arnhem-TSN
+
+Arnhem-TSN is an eight-port 10 Gb/s time-sensitive Ethernet switch IP in
+SystemVerilog. Each port connects to its PHY through 64-bit XGMII, the
+configuration slave is AXI4-Lite, and a CPU port carries management and gPTP
+frames as 64-bit AXI4-Stream with timestamps in sideband. Frames are stored
+in a shared buffer of 32-byte cells and forwarded on a 256-bit core path at
+450 MHz.
+
+```
+   XGMII x N                                   AXI4-Lite  AXI4-Stream (CPU)
+       |                                           |          |     ^
+ +-----v--------+  async   +-------------+   +-----v----------v-----+---+
+ | arn_port_mac |--FIFOs-->| arn_forward |   | arn_mgmt                  |
+ | rx/tx, CRC   |          | arbiter,    |   | registers, statistics,    |
+ +-----^--------+          | VLAN, FDB   |   | CPU adapters, timestamps  |
+       |                   +--+------+---+   +--------------+------------+
+       |            cell writes|      |records              | register bus
+       |                   +---v------v---------+  +--------v----------+
+       |                   | arn_buffer_manager |->| arn_queue_manager |
+       |                   | banks, free lists, |  | frame FIFOs,      |
+       |                   | admission, reader  |<-| descriptor lists  |
+       |                   +---+----------------+  +--------^----------+
+       |                       | cells                      | dequeue
+       |                   +---v----------------+  +--------+-------------+
+       +--tx FIFOs---------| arn_egress_editor  |  | arn_egress_scheduler |
+                           | VLAN tags, PCP     |  | (one per port)       |
+                           +--------------------+  +----------------------+
+                              arn_time_base: PTP clock, cycle counter
+```
+
+## Features
+
+The following work today and are covered by the tests under `make test`.
+
+| Unit | Working |
+|---|---|
+| Port MAC | XGMII receive and transmit, start in lane 0 or 4, CRC-32 check and regeneration, runt and oversize checks, deficit idle count, receive and transmit timestamps, joint resets of both clock domains |
+| Time base | PTP clock with fractional rate, set, offset and increment change, monotonic cycle counter, per-port delay compensation |
+| Forwarding | ingress arbiter with a CPU share, 802.1Q and R-tag parsing, 4,096-entry VLAN table, 16K-entry two-way FDB with learning at completion, aging and static entries, traps, directed CPU sends |
+| Buffer manager | 32-byte cells in four banks with balanced allocation, cached free stacks, reference counts, interleaved release engine, two-stage admission with reservations and a dynamic threshold, egress reader |
+| Queue manager | eight queues per port, two frame FIFOs with priority classes first, descriptor lists in three one-port RAMs, CPU timestamp FIFOs |
+| Egress scheduler | strict priority, credit-based shapers, DWRR, late selection, maximum SDU discard, administrative gate states |
+| Egress editor | VLAN tag add, strip and rewrite, R-tag insert and strip, PCP remapping, padding |
+| Management | AXI4-Lite slave, register bus, 64-bit statistics, CPU stream adapters, egress timestamp FIFO, interrupt |
+
+Not yet built: the MAC merge sublayer (frame preemption), stream
+identification, filtering and policing, FRER, and the 802.1Qbv gate control
+lists. The known-issues list in `doc/known_issues.rst` gives every open item.
+
+## Measured results
+
+The figures below were measured by the top-level tests of `make test`, on
+the default build unless stated.
+
+| Figure | Result | Target |
+|---|---|---|
+| Eight ports, any-to-any unicast, 64-byte frames (`line_rate`) | 99.7 to 99.9% of line rate per port, 118.8 Mframe/s in all, no loss | line rate, no loss |
+| Eight ports, any-to-any unicast, 64 to 9,216 bytes (`line_rate`) | no loss, but egress ends 7.5 us after ingress against a bound of 6.1 us (known issue) | line rate, no loss |
+| Four ports, 64 to 9,216 bytes, small build (`line_rate`) | 100.0% of line rate per port, no loss | line rate, no loss |
+| Residence of an express frame, egress idle (`residence_idle`) | 127.2 ns, 57.2 core cycles | 120 core cycles + 143 byte times |
+| Residence of an express frame behind a maximum-size frame (`residence_busy`) | 7.3 us, missed without preemption (known issue) | 120 core cycles + 143 byte times |
+
+## Use
+
+The test command, which CI runs, is:
+
+```
+make lint test elab mutants
+```
+
+`make lint` runs Verilator `-Wall` and slang on the default build and on the
+two end builds (4 ports with 256 KiB, 12 ports with 4 MiB). `make test` runs
+every unit test and the top-level tests with fixed seeds, assertions on and
+random initial state. `make elab` reads the whole design in Yosys and fails on
+any latch, combinational loop, undriven or multiply driven net. `make mutants`
+runs the deliberate test bugs of `dv/mutants.tsv`. `make model` runs the Murphi
+protocol models, outside CI.
+
+The build parameters are defines set for the whole design, for example
+`+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
+header is `include/arn_regs.h`.
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, Debian's tshark
+and rumur, and scapy. `.ci/run` installs the Debian packages it needs.
