@@ -69,7 +69,8 @@ The findings of the first review are listed in the following table.
      - The release engine interleaves eight chains and frees one cell a
        cycle. Cells awaiting release count as used.
      - ``unit-bm``, phase ``release``: minimum frames all dropped at one
-       write a cycle, release backlog bounded. Top level: ``drop_storm``.
+       write a cycle, release backlog bounded. Top level: ``drop_storm``, which
+       fails today and is in the known-issues list.
    * - DR-6
      - A port reset clears one side of a clock-crossing FIFO, so the core
        reads phantom frames, stale words are replayed and timestamps shift.
@@ -80,7 +81,8 @@ The findings of the first review are listed in the following table.
        character.
      - ``unit-async_fifo`` (resets of each side in mid-traffic at seven
        clock ratios), ``unit-mac`` cases ``port_reset`` and ``core_reset``.
-       Top level: ``reset_port`` and ``reset_core``.
+       Top level: ``reset_core`` passes. ``reset_port`` fails today and is
+       in the known-issues list.
    * - DR-7
      - A frame passes the fit test against the old gate list and runs into
        the new list's closed window, and a jumbo frame in a class open across
@@ -112,7 +114,8 @@ The findings of the first review are listed in the following table.
      - Line rate at every size is specified up to ten ports. The CPU channel
        is guaranteed one word in every 32 cycles.
      - ``unit-fwd`` case ``arbiter``. Top level: ``port_scaling`` on the
-       twelve-port build.
+       twelve-port build, which fails today and is in the known-issues
+       list.
    * - DR-11
      - A fixed latency register cannot place gate transitions at the pins,
        because the selection-to-pins latency varies by a few cycles.
