@@ -235,21 +235,25 @@ eligible in a cycle when all of the following hold:
 
 * its FIFO holds a job and it has no read outstanding,
 * its next cell is not in the bank written in that cycle,
-* ``pending + e < tx_free`` for the channel,
+* ``pending + e + 1 < tx_free`` for the channel, with ``tx_free`` registered,
 * the cycle is not the idle cycle described below,
 * for the last cell of a multicast copy, or for a discard, a release credit is free.
 
-``pending`` counts the words read for the channel and not yet reported on
-``edit_bm_tx_write``. The increment ``e`` is 1, or 2 for the last cell of a frame
-whose edit adds a word, or 0 for the last cell of a frame whose edit removes a
-word. The editor must write exactly ``ceil((length + delta) / 32)`` words per
+``tx_free`` is registered at the input, and ``pending`` counts the words read
+for the channel and not yet reported on ``edit_bm_tx_write``. The test leaves
+two entries to spare, one because the room reported can lag
+``edit_bm_tx_write`` by a cycle and one for the input register. The increment
+``e`` is 1, or 2 for the last cell of a frame whose edit adds a word, or 0 for
+the last cell of a frame whose edit removes a word. The editor must write exactly ``ceil((length + delta) / 32)`` words per
 frame, with ``delta`` of +4 for ``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for
 ``RTAG_INSERT`` and -6 for ``RTAG_STRIP``.
 
 Among the eligible port channels the one with the largest ``tx_free - pending``
-is served, the lower channel number on a tie. The CPU channel is served when no
-port channel is eligible, and ahead of the port channels when it has waited 31
-cycles with a job and room since it was last served. It therefore gets at least
+is served, the lower channel number on a tie. The channels are compared
+pairwise and the order is registered, so a choice ranks them by the values of
+the previous cycle, while the eligibility tests use the current ones. The CPU
+channel is served when no port channel is eligible, and ahead of the port
+channels when it has waited 31 cycles with a job and room since it was last served. It therefore gets at least
 one read in every 32 cycles while it has a job and room, delayed only while a
 write takes the bank of its next cell or by the idle cycle kept for a tail
 word. Under full port load the unit test sees a CPU word at least every 36

@@ -63,7 +63,8 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .bm_edit_valid    (bm_edit_valid),
   .bm_edit_word     (bm_edit_word),
   .idle_q           (idle_q),
-  .rd_ram_valid     (rd_ram_valid)
+  .rd_ram_valid     (rd_ram_valid),
+  .win              (win)
 );
 
 bind arn_bm_release arn_bm_release_checker u_release_checker (

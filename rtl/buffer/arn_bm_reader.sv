@@ -42,18 +42,10 @@ module arn_bm_reader
 );
 
   localparam int NUM_PORT_CHANNELS = 2 * NUM_PORTS;
-  localparam int TREE_W            = $clog2(NUM_PORT_CHANNELS);
-  localparam int TREE_LEAVES       = 1 << TREE_W;
   localparam int CREDIT_W          = $clog2(RELEASE_B_DEPTH + 1);
   localparam int CPU_WAIT_W        = $clog2(CPU_SHARE);
 
   typedef logic signed [TX_CNT_W:0] metric_t;
-
-  typedef struct packed {
-    logic    valid;
-    metric_t metric;
-    chan_t   channel;
-  } candidate_t;
 
   // ---------------------------------------------------------------------------
   // Job arrival
@@ -141,12 +133,24 @@ module arn_bm_reader
   logic        [1:0]              extra       [NUM_CHANNELS];
   logic        [NUM_CHANNELS-1:0] eligible;
   logic        [NUM_CHANNELS-1:0] room_ok;
-  metric_t                        metric      [NUM_CHANNELS];
+  logic        [5:0]              tx_free_q   [NUM_CHANNELS];
 
   assign credit_ok = credit_used_q < CREDIT_W'(RELEASE_B_DEPTH);
 
+  // The MAC drives tx_free late in the cycle, so it is registered here and
+  // the room test below keeps one more entry to spare for the extra cycle.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_tx_free
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tx_free_q[c] <= '0;
+      end else begin
+        tx_free_q[c] <= tx_free[c];
+      end
+    end
+  end
+
   // A read needs room for its word, plus the word an edit adds after the
-  // last cell, and always one entry to spare against tx_free lagging a write.
+  // last cell, and two entries to spare against tx_free_q lagging two writes.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic bank_ok;
@@ -157,9 +161,9 @@ module arn_bm_reader
       is_discard[c]  = job[c].job.discard;
       extra[c]       = 2'd1 + 2'(next_last[c] && job[c].grows)
                      - 2'(next_last[c] && job[c].shrinks);
-      metric[c]      = metric_t'({1'b0, tx_free[c]}) - metric_t'({1'b0, pending_q[c]});
       bank_ok        = !(write_ram_valid_s1 && (write_ram_bank_s1 == next_cell[c].bank));
-      room_ok[c]     = (TX_CNT_W'(pending_q[c]) + TX_CNT_W'(extra[c])) < TX_CNT_W'(tx_free[c]);
+      room_ok[c]     = (TX_CNT_W'(pending_q[c]) + TX_CNT_W'(extra[c]) + TX_CNT_W'(1))
+                     < TX_CNT_W'(tx_free_q[c]);
       needs_credit   = is_discard[c] || (next_last[c] && job[c].job.desc.multicast);
       if (is_discard[c]) begin
         eligible[c] = job_valid[c] && credit_ok;
@@ -184,35 +188,72 @@ module arn_bm_reader
   assign cpu_urgent = cpu_wait_q >= CPU_WAIT_W'(CPU_SHARE - 1);
 
   // ---------------------------------------------------------------------------
-  // Service choice
+  // Service order
   // ---------------------------------------------------------------------------
   // The port channel with the most room left wins, lower index on a tie. The
-  // CPU channel is served when no port channel can be, or when its share is
-  // due.
-  candidate_t tree [2*TREE_LEAVES];
-  logic       pick_valid;
-  logic       pick_cpu;
-  chan_t      pick;
+  // room metrics are compared pairwise a cycle ahead and the order registered,
+  // so a pick uses the metrics of the previous cycle. The order only ranks
+  // channels that pass the room test of the current cycle.
+  metric_t                                               metric [NUM_PORT_CHANNELS];
+  logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
 
   always_comb begin
-    for (int i = 0; i < TREE_LEAVES; i++) begin
-      if (i < NUM_PORT_CHANNELS) begin
-        tree[TREE_LEAVES + i] = '{valid: eligible[i], metric: metric[i], channel: chan_t'(i)};
-      end else begin
-        tree[TREE_LEAVES + i] = '0;
+    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
+      metric[c] = metric_t'({1'b0, tx_free_q[c]}) - metric_t'({1'b0, pending_q[c]});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+        for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
+          ahead_q[i][j] <= i <= j;
+        end
+      end
+    end else begin
+      for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+        for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
+          if (i < j) begin
+            ahead_q[i][j] <= metric[i] >= metric[j];
+          end else if (i > j) begin
+            ahead_q[i][j] <= metric[i] > metric[j];
+          end else begin
+            ahead_q[i][j] <= 1'b1;
+          end
+        end
       end
     end
-    tree[0] = '0;
-    for (int i = TREE_LEAVES - 1; i >= 1; i--) begin
-      if (tree[2*i].valid && (!tree[2*i+1].valid || (tree[2*i].metric >= tree[2*i+1].metric))) begin
-        tree[i] = tree[2*i];
-      end else begin
-        tree[i] = tree[2*i+1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service choice
+  // ---------------------------------------------------------------------------
+  // The CPU channel is served when no port channel can be, or when its share
+  // is due.
+  logic [NUM_PORT_CHANNELS-1:0] win;
+  logic                         port_valid;
+  chan_t                        port_pick;
+  logic                         pick_valid;
+  logic                         pick_cpu;
+  chan_t                        pick;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+      win[i] = eligible[i];
+      for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
+        if (j != i && eligible[j] && !ahead_q[i][j]) begin
+          win[i] = 1'b0;
+        end
       end
     end
-    pick_cpu   = eligible[CPU_CHANNEL] && (cpu_urgent || !tree[1].valid);
-    pick_valid = tree[1].valid || eligible[CPU_CHANNEL];
-    pick       = pick_cpu ? chan_t'(CPU_CHANNEL) : tree[1].channel;
+    port_valid = |win;
+    port_pick  = '0;
+    for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+      port_pick = port_pick | (win[i] ? chan_t'(i) : '0);
+    end
+    pick_cpu   = eligible[CPU_CHANNEL] && (cpu_urgent || !port_valid);
+    pick_valid = port_valid || eligible[CPU_CHANNEL];
+    pick       = pick_cpu ? chan_t'(CPU_CHANNEL) : port_pick;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

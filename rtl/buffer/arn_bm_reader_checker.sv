@@ -21,7 +21,8 @@ module arn_bm_reader_checker
   input logic                          bm_edit_valid,
   input egress_word_t                  bm_edit_word,
   input logic                          idle_q,
-  input logic                          rd_ram_valid
+  input logic                          rd_ram_valid,
+  input logic [2*NUM_PORTS-1:0]        win
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -44,6 +45,11 @@ module arn_bm_reader_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     idle_q |-> !rd_ram_valid)
   else $error("read issued in the cycle kept for an added word");
+
+  a_single_port_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(win))
+  else $error("two port channels chosen in one cycle");
 
   a_word_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
