@@ -89,9 +89,13 @@ The targets that are missed or not yet measured are listed below.
 * ``unit-mac`` takes about 45 s of CPU time on an idle machine, so it does
   not meet the 40 s budget of a unit test under load.
 * Synthesis of the buffer manager at the slow corner misses the 450 MHz
-  core clock by about 600 ps (admission counters, reader pick) and the
-  forwarding unit missed it by 62 ps on one port path, which has since been
-  registered (``make synth``, Arnhem-TSN Synthesis). The other units meet it.
+  core clock by 608 ps in the admission counters (free shared space, shift,
+  compare and counter update in one cycle) and by 144 ps on the copy-count
+  path from the completion record (``make synth``, Arnhem-TSN Synthesis).
+  One attempt at pipelining admission made it worse and was not kept. The
+  reader's pick and its transmit room input, and the forwarding unit's ready
+  path, have been registered since the first run. The other units meet the
+  clock.
 * The flow will refuse arrays over 4,096 bits outside the RAM wrappers: the
   storage of the port MACs' clock-crossing FIFOs, the editor's carry
   registers, and the management RAMs built with ``arn_ram_1r1w``, for which
