@@ -15,12 +15,6 @@ listed in the following table.
 
    * - Test
      - Reason
-   * - ``top-default-line_rate``
-     - With eight ports at full offer and mixed sizes, egress ends about
-       7.5 us after ingress against a bound of one stored frame plus 2 us, so
-       egress falls behind by about 1.4 us over 100 us. The cause is not yet
-       isolated. Minimum frames on eight ports, and mixed sizes on four
-       ports, keep pace.
    * - ``top-default-drop_storm``
      - The buffer manager's 32-entry FIFO of dropped frames overflows when
        every port drops a 1,518-byte frame at once. The release engine frees

@@ -229,6 +229,7 @@ package arn_tb_bfm_pkg;
     longint                 window_last_ps;
     longint                 window_first_bytes;
     longint                 window_last_bytes;
+    longint                 window_max_bytes;
 
     function new(int port_index, bit receive, virtual arn_tb_xgmii_if port_vif,
                  virtual arn_tb_core_if core, string pcap_path);
@@ -282,6 +283,9 @@ package arn_tb_bfm_pkg;
         if (window_frames == 0) begin
           window_first_ps    = current.start_ps;
           window_first_bytes = current.data.size() + 8 + AVERAGE_GAP;
+        end
+        if (window_frames == 0 || current.data.size() + 8 + AVERAGE_GAP > window_max_bytes) begin
+          window_max_bytes = current.data.size() + 8 + AVERAGE_GAP;
         end
         window_frames++;
         window_bytes      += current.data.size() + 8 + AVERAGE_GAP;

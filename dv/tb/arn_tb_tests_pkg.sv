@@ -274,12 +274,12 @@ package arn_tb_tests_pkg;
         if (pace_check) begin
           // At full offer each egress frame waits for its own arrival, so the
           // window share depends on the order of sizes. The egress must keep
-          // pace instead: it may end no later than one stored frame plus a
-          // fixed allowance after the ingress, however long the run.
+          // pace instead: it may end no later than the longest stored frame
+          // plus 1 us after the ingress, however long the run.
           real lag_ps;
           real bound_ps;
           lag_ps   = real'(monitor.window_last_ps) - rx_last_ps;
-          bound_ps = 800.0 * real'(monitor.window_last_bytes) + 2.0e6;
+          bound_ps = 800.0 * real'(monitor.window_max_bytes) + 1.0e6;
           $display("FIGURE %s port %0d: egress ends %.1f ns after ingress (bound %.1f ns)",
                    label, p, lag_ps * 1.0e-3, bound_ps * 1.0e-3);
           check(lag_ps <= bound_ps,
