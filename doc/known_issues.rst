@@ -21,11 +21,6 @@ listed in the following table.
        cells fast enough, but each chain holds one of its eight slots for the
        link RAM round trip of every cell, so long chains block the small
        dropped frames behind them (DR-5 at the top level).
-   * - ``top-default-rx_errors``
-     - The reference model looks up a frame's destination when the frame
-       ends, while the specification reads the FDB at its first word, so a
-       station learned during a jumbo frame is expected as unicast but the
-       frame is flooded. The model must be corrected.
    * - ``top-default-reset_port``
      - After a port reset every frame reaches the pins (TX_FRAMES 76), but
        the scoreboard matches only 53 of them in queue order. Whether the

@@ -63,6 +63,7 @@ package arn_ref_model_pkg;
     bit     is_static;
     longint used_ps;                        // last learn or refresh
     longint update_ps;                      // last change of port
+    longint created_ps;                     // learned, or 0 for a static entry
   endclass
 
   // ---------------------------------------------------------------------------
@@ -158,6 +159,9 @@ package arn_ref_model_pkg;
       key = fdb_key(vid, mac);
       if (!fdb.exists(key)) return -1;
       entry = fdb[key];
+      // The lookup reads the FDB at the frame's first word, so an entry
+      // learned from a frame that ended after this one started is not seen.
+      if (!entry.is_static && entry.created_ps > start_ps) return -1;
       if (!entry.is_static && aging_ps > 0) begin
         longint idle_ps;
         idle_ps = start_ps - entry.used_ps;
@@ -196,6 +200,7 @@ package arn_ref_model_pkg;
         entry           = new();
         entry.is_static = 0;
         entry.port      = -1;
+        entry.created_ps = end_ps;
         fdb[key]        = entry;
       end
       if (entry.port != port) entry.update_ps = end_ps;
