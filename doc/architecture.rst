@@ -56,13 +56,13 @@ The build parameters are set for the whole design as preprocessor defines,
 because every shared packed type depends on them. The package ``arn_pkg``
 derives all widths from them.
 
-====================== ============ =============== ==========================
-Define                 Default      Range           Derived in ``arn_pkg``
-====================== ============ =============== ==========================
-``ARN_NUM_PORTS``      8            4 to 12         ``NUM_PORTS``, ``NUM_DEST``, ``NUM_CHANNELS``
-``ARN_BUFFER_BYTES``   1048576      262144 to 4194304 ``NUM_CELLS``, ``CELL_AW``, ``NUM_DESC``
-``ARN_NUM_STREAMS``    1024         256 to 4096     ``NUM_STREAMS``
-====================== ============ =============== ==========================
+====================== ========== =================== ==============================================
+Define                 Default    Range               Derived in ``arn_pkg``
+====================== ========== =================== ==============================================
+``ARN_NUM_PORTS``      8          4 to 12             ``NUM_PORTS``, ``NUM_DEST``, ``NUM_CHANNELS``
+``ARN_BUFFER_BYTES``   1048576    262144 to 4194304   ``NUM_CELLS``, ``CELL_AW``, ``NUM_DESC``
+``ARN_NUM_STREAMS``    1024       256 to 4096         ``NUM_STREAMS``
+====================== ========== =================== ==============================================
 
 The CPU port has index ``NUM_PORTS`` in every port mask. Receive and transmit
 channels are numbered alike: channel ``2p`` is the express channel of port

@@ -249,20 +249,43 @@ access in the first cycle after reset waits and then completes normally.
 The AXI4-Lite address space is divided into blocks of 64 KiB, one per unit,
 as the following table shows. Each block's registers are listed in section 6.
 
-=============================== ============ ==================================
-Block                           Base         Contents
-=============================== ============ ==================================
-Management                      0x00_0000    Identification, interrupts, CPU
-                                             port, egress timestamp FIFO
-Time base                       0x01_0000    PTP clock and delay registers
-Forwarding                      0x02_0000    Port settings, VLAN table, FDB
-Buffer manager                  0x03_0000    Reservations and thresholds
-Queue manager                   0x04_0000    Queue settings and status
-Egress editor                   0x05_0000    PCP remapping
-Statistics                      0x06_0000    Counters
-Port MAC p                      0x10_0000 + p x 0x1_0000
-Egress scheduler p              0x20_0000 + p x 0x1_0000
-=============================== ============ ==================================
+=========================== ============================ ===================================
+Block                       Base                         Contents
+=========================== ============================ ===================================
+Management                  0x00_0000                    Identification, interrupts, CPU
+                                                         port, egress timestamp FIFO
+Time base                   0x01_0000                    PTP clock and delay registers
+Forwarding                  0x02_0000                    Port settings, VLAN table, FDB
+Buffer manager              0x03_0000                    Reservations and thresholds
+Queue manager               0x04_0000                    Queue settings and status
+Egress editor               0x05_0000                    PCP remapping
+Statistics                  0x06_0000                    Counters
+Port MAC p                  0x10_0000 + p x 0x1_0000     Port MAC settings and status
+Egress scheduler p          0x20_0000 + p x 0x1_0000     Scheduler settings and status
+=========================== ============================ ===================================
 
 6 Registers
 ===========
+
+The registers, table windows and behaviour of each block are specified in
+the block's own register document, as the following table lists. Each of
+them gives every register's offset, access and reset value, the block's
+table windows with their worst-case wait, and the outcome where two requests
+meet on one resource.
+
+=============================== ==========================================
+Block                           Document
+=============================== ==========================================
+Management                      Management
+Time base                       Time Base
+Forwarding                      Forwarding
+Buffer manager                  Buffer Manager
+Queue manager                   Queue Manager
+Egress editor                   Egress Editor
+Statistics                      Statistics
+Port MAC p                      Port MAC
+Egress scheduler p              Egress Scheduler
+=============================== ==========================================
+
+The behaviour of the RAM and clock-crossing wrappers, including the latency
+of the joint reset, is given in Common Wrappers.
