@@ -189,7 +189,6 @@ def run(jobs):
     if waived > 2:
         print(f"{waived} mutants waived, at most two are allowed")
         open("build/results/mutants-waivers.fail", "w").close()
-    os.makedirs("build/results", exist_ok=True)
     if not rows:
         print("mutant table is empty")
         open("build/results/mutants-table.fail", "w").close()

@@ -52,7 +52,16 @@ module arn_ram_1rw #(
     return best;
   endfunction
 
-  if (WIDTH * DEPTH > MAX_FLOP_BITS) begin : g_macro
+  localparam bit USE_MACROS = WIDTH * DEPTH > MAX_FLOP_BITS;
+
+`else
+
+  localparam bit USE_MACROS = 1'b0;
+
+`endif
+
+  if (USE_MACROS) begin : g_macro
+`ifdef ARN_ASAP7
     localparam kind_t KIND   = best_kind();
     localparam int MD        = KIND_DEPTH[KIND];
     localparam int MW        = KIND_WIDTH[KIND];
@@ -152,6 +161,7 @@ module arn_ram_1rw #(
     end
 
     assign rdata = row_rdata[row_q][WIDTH-1:0];
+`endif
 
   end else begin : g_flops
 
@@ -169,22 +179,5 @@ module arn_ram_1rw #(
     end
 
   end
-
-`else
-
-  logic [WIDTH-1:0] mem [DEPTH];
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-        rdata     <= 'x;
-      end else begin
-        rdata     <= mem[addr];
-      end
-    end
-  end
-
-`endif
 
 endmodule
