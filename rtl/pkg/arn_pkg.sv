@@ -64,6 +64,10 @@ package arn_pkg;
   typedef logic [5:0]        word_bytes_t;                  // 1 to 32 valid bytes
   typedef logic [LEN_W-1:0]  frame_len_t;                   // bytes, FCS excluded
 
+  // preemptable frames ended, as reported by the MAC to the scheduler
+  localparam int PMAC_ENDED_W = 4;
+  typedef logic [PMAC_ENDED_W-1:0] pmac_ended_t;            // wraps
+
   // ---------------------------------------------------------------------------
   // Buffer geometry
   // ---------------------------------------------------------------------------
