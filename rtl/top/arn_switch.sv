@@ -134,6 +134,9 @@ module arn_switch
   logic        [NUM_PORTS-1:0]               mac_sch_preempt_active;
   logic        [NUM_PORTS-1:0]               mac_sch_pmac_busy;
   frame_len_t  [NUM_PORTS-1:0]               mac_sch_pmac_sent;
+  pmac_ended_t [NUM_PORTS-1:0]               mac_sch_pmac_ended;
+  logic        [NUM_PORTS-1:0][1:0]          mac_sch_add_frag_size;
+  logic        [NUM_PORTS-1:0]               mac_sch_pmac_flush;
 
   // queues and egress
   logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid;
@@ -212,6 +215,9 @@ module arn_switch
       .mac_sch_preempt_active (mac_sch_preempt_active[p]),
       .mac_sch_pmac_busy      (mac_sch_pmac_busy[p]),
       .mac_sch_pmac_sent      (mac_sch_pmac_sent[p]),
+      .mac_sch_pmac_ended     (mac_sch_pmac_ended[p]),
+      .mac_sch_add_frag_size  (mac_sch_add_frag_size[p]),
+      .mac_sch_pmac_flush     (mac_sch_pmac_flush[p]),
       .mgmt_mac_req           (mgmt_mac_req[p]),
       .mac_mgmt_rsp           (mac_mgmt_rsp[p])
     );
@@ -235,6 +241,9 @@ module arn_switch
       .mac_sch_preempt_active (mac_sch_preempt_active[p]),
       .mac_sch_pmac_busy      (mac_sch_pmac_busy[p]),
       .mac_sch_pmac_sent      (mac_sch_pmac_sent[p]),
+      .mac_sch_pmac_ended     (mac_sch_pmac_ended[p]),
+      .mac_sch_add_frag_size  (mac_sch_add_frag_size[p]),
+      .mac_sch_pmac_flush     (mac_sch_pmac_flush[p]),
       .sch_mac_hold           (sch_mac_hold[p]),
       .sch_mgmt_sdu_drop      (sch_mgmt_sdu_drop[p]),
       .mgmt_sch_req           (mgmt_sch_req[p]),
