@@ -36,6 +36,9 @@ module arn_egress_scheduler
   input  logic                              mac_sch_preempt_active,
   input  logic                              mac_sch_pmac_busy,
   input  frame_len_t                        mac_sch_pmac_sent,
+  input  pmac_ended_t                       mac_sch_pmac_ended,
+  input  logic       [1:0]                  mac_sch_add_frag_size,
+  input  logic                              mac_sch_pmac_flush,
   output logic                              sch_mac_hold,
 
   output class_mask_t                       sch_mgmt_sdu_drop,
@@ -111,6 +114,7 @@ module arn_egress_scheduler
   logic                               hold_resync;
   logic                               hold_guard;
   logic                               hold_push;
+  logic                               pmac_stop;
   logic                               gate_busy;
   logic                               gate_pending;
   logic                               gate_locked;
@@ -192,7 +196,8 @@ module arn_egress_scheduler
     .gate_sel_open_ns       (gate_open_ns),
     .gate_sel_unlimited     (gate_unlimited),
     .mac_sch_preempt_active (mac_sch_preempt_active),
-    .hold_sel_pmac_stop     (sch_mac_hold),
+    .mac_sch_add_frag_size  (mac_sch_add_frag_size),
+    .hold_sel_pmac_stop     (pmac_stop),
     .qm_sch_head_valid      (qm_sch_head_valid),
     .qm_sch_head_len        (qm_sch_head_len),
     .sch_qm_deq_valid       (sch_qm_deq_valid),
@@ -211,6 +216,10 @@ module arn_egress_scheduler
   // ---------------------------------------------------------------------------
   // Hold
   // ---------------------------------------------------------------------------
+  // No preemptable frame is picked while the MAC's preemptable channel is in
+  // its joint reset, because such a frame may or may not be sent.
+  assign pmac_stop = sch_mac_hold || mac_sch_pmac_flush;
+
   assign hold_push = sch_qm_deq_valid && qm_sch_deq_ready && sch_qm_deq_pmac && !sch_qm_deq_discard;
 
   arn_sch_hold u_hold (
@@ -229,6 +238,9 @@ module arn_egress_scheduler
     .mac_sch_preempt_active (mac_sch_preempt_active),
     .mac_sch_pmac_busy      (mac_sch_pmac_busy),
     .mac_sch_pmac_sent      (mac_sch_pmac_sent),
+    .mac_sch_pmac_ended     (mac_sch_pmac_ended),
+    .mac_sch_add_frag_size  (mac_sch_add_frag_size),
+    .mac_sch_pmac_flush     (mac_sch_pmac_flush),
     .hold_sch_guard         (hold_guard)
   );
 

@@ -28,13 +28,28 @@ module arn_sch_hold
   input  logic                              mac_sch_preempt_active,
   input  logic                              mac_sch_pmac_busy,
   input  frame_len_t                        mac_sch_pmac_sent,
+  input  pmac_ended_t                       mac_sch_pmac_ended,
+  input  logic       [1:0]                  mac_sch_add_frag_size,
+  input  logic                              mac_sch_pmac_flush,
 
   output logic                              hold_sch_guard
 );
 
-  localparam int FRAMES     = 8;
-  localparam int REMAIN_W   = 18;
-  localparam int HOLD_W     = REMAIN_W + BYTE_TIME_W;
+  // Frames picked and not yet reported ended: 2 jobs, 12 frames of two words
+  // in the 25 words of the transmit FIFO and queue, the frame on the line and
+  // one ended frame whose report is still crossing (Egress Scheduler, 7.2).
+  localparam int FRAMES   = 16;
+  localparam int INDEX_W  = $clog2(FRAMES);
+  localparam int PTR_W    = INDEX_W + 1;
+  localparam int REMAIN_W = 18;
+  localparam int HOLD_W   = REMAIN_W + BYTE_TIME_W;
+  localparam int SLOTS    = 2;                                 // the frame on the line, the next
+  localparam int LINE     = 0;
+  localparam int NEXT     = 1;
+  // The next frame is judged once fewer than 64 x (1 + addFragSize) + 76
+  // bytes of the line frame are reported unsent: its last 64 x (1 +
+  // addFragSize) - 4, plus the 80 byte times of report lag.
+  localparam int NEXT_WINDOW = 140;
 
   typedef struct packed {
     tclass_t             tclass;
@@ -46,125 +61,189 @@ module arn_sch_hold
   // Declarations
   // ---------------------------------------------------------------------------
   pmac_frame_t                  push_frame;
-  pmac_frame_t                  line_frame;
+  pmac_frame_t                  frames_q [FRAMES];
+  logic [PTR_W-1:0]             write_ptr_q;
+  logic [PTR_W-1:0]             read_ptr_q;
+  pmac_ended_t                  ended_seen_q;
+  pmac_ended_t                  ended_new;
+  logic [PTR_W-1:0]             level;
+  logic [PTR_W-1:0]             retire;
+  logic [PTR_W-1:0]             line_ptr;
   logic                         line_valid;
-  logic                         busy_q;
-  logic                         pop;
+  pmac_frame_t                  line_frame;
   logic                         push;
-  // The FIFO holds more frames than can be picked ahead of the line, and its
-  // checker asserts that a push finds room.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         push_ready;
-  logic [$clog2(FRAMES+1)-1:0]  level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                         active_q;
-  tclass_t                      class_q;
-  logic [REMAIN_W-1:0]          remain_q;
-  logic                         product_valid_q;
-  tclass_t                      product_class_q;
-  logic [HOLD_W-1:0]            product_q;
-  logic                         need_valid_q;
-  tclass_t                      need_class_q;
-  logic [OPEN_W:0]              need_q;
-  logic [HOLD_W-1:0]         product;
-  logic [REMAIN_W-1:0]          remain;
-  logic [REMAIN_W-1:0]          overhead_bytes;
-  logic                         fits;
+  pmac_frame_t                  next_frame;
+  logic                         next_valid;
+  logic [REMAIN_W-1:0]          frag_extra;
+  logic [REMAIN_W-1:0]          line_unsent;
+  logic [REMAIN_W-1:0]          next_window;
+  logic                         near_end;
+
+  pmac_frame_t [SLOTS-1:0]      slot_frame;
+  logic        [SLOTS-1:0]      slot_valid;
+  logic        [SLOTS-1:0]      slot_busy;
+  logic        [SLOTS-1:0]      whole;
+  logic [REMAIN_W-1:0]          remain         [SLOTS];
+  logic [15:0]                  advance        [SLOTS];
+  logic        [SLOTS-1:0]      remain_valid_q;
+  tclass_t                      remain_class_q [SLOTS];
+  logic [REMAIN_W-1:0]          remain_q       [SLOTS];
+  logic        [SLOTS-1:0]      remain_whole_q;
+  logic [HOLD_W-1:0]            product        [SLOTS];
+  logic [15:0]                  advance_q      [SLOTS];
+  logic        [SLOTS-1:0]      product_valid_q;
+  tclass_t                      product_class_q [SLOTS];
+  logic [HOLD_W-1:0]            product_q      [SLOTS];
+  logic        [SLOTS-1:0]      need_valid_q;
+  tclass_t                      need_class_q   [SLOTS];
+  logic [OPEN_W:0]              need_q         [SLOTS];
+  logic        [SLOTS-1:0]      fits;
 
   // ---------------------------------------------------------------------------
-  // Preemptable frames in order, the oldest on the line
+  // Preemptable frames in pick order
   // ---------------------------------------------------------------------------
-  assign push_frame = '{tclass: sel_hold_class, length: sel_hold_length,
-                       wire_bytes: REMAIN_W'(sel_hold_length) + REMAIN_W'(regs_hold_overhead)
-                             + REMAIN_W'(regs_hold_guard_band)};
+  // Every preemptable pick is recorded, whatever the state of preemption,
+  // because the MAC sends them all in that order on its preemptable channel.
+  assign push_frame = '{tclass: sel_hold_class,
+                        length: sel_hold_length,
+                        wire_bytes: REMAIN_W'(sel_hold_length) + REMAIN_W'(regs_hold_overhead)
+                                    + REMAIN_W'(regs_hold_guard_band)};
+
+  assign level      = write_ptr_q - read_ptr_q;
+  assign push_ready = (level != PTR_W'(FRAMES));
+  assign push       = sel_hold_push && push_ready && !mac_sch_pmac_flush;
+
+  // Frames ended since the last report are retired in the cycle in which the
+  // report arrives, so the oldest frame left always belongs to the busy and
+  // sent values shown with it. Ends beyond the frames recorded are dropped.
+  assign ended_new  = mac_sch_pmac_ended - ended_seen_q;
+  assign retire     = (PTR_W'(ended_new) > level) ? level : PTR_W'(ended_new);
+  assign line_ptr   = read_ptr_q + retire;
+  assign line_valid = (retire != level);
+  assign line_frame = frames_q[line_ptr[INDEX_W-1:0]];
+  assign next_valid = (level - retire) > PTR_W'(1);
+  assign next_frame = frames_q[INDEX_W'(line_ptr[INDEX_W-1:0] + 1'b1)];
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      busy_q <= 1'b0;
+      write_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      ended_seen_q <= '0;
+    end else if (mac_sch_pmac_flush) begin
+      write_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      ended_seen_q <= mac_sch_pmac_ended;
     end else begin
-      busy_q <= mac_sch_pmac_busy;
+      if (push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      read_ptr_q   <= line_ptr;
+      ended_seen_q <= mac_sch_pmac_ended;
     end
   end
 
-  // Frames are tracked only while preemption is in use, and the FIFO drains
-  // when it falls out of use.
-  assign pop  = line_valid && ((busy_q && !mac_sch_pmac_busy) || !mac_sch_preempt_active);
-  assign push = sel_hold_push && mac_sch_preempt_active;
-
-  arn_fifo #(
-    .WIDTH ($bits(pmac_frame_t)),
-    .DEPTH (FRAMES)
-  ) u_frames (
-    .clk      (core_clk),
-    .rst_n    (core_rst_n),
-    .wr_valid (push),
-    .wr_ready (push_ready),
-    .wr_data  (push_frame),
-    .rd_valid (line_valid),
-    .rd_ready (pop),
-    .rd_data  (line_frame),
-    .level    (level)
-  );
+  always_ff @(posedge core_clk) begin
+    if (push) begin
+      frames_q[write_ptr_q[INDEX_W-1:0]] <= push_frame;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Remainder against the open time
+  // Remainder
   // ---------------------------------------------------------------------------
   // The bytes already sent are a lower bound, so the remainder is an upper
-  // bound. The remainder includes WIRE_OVERHEAD and GUARD_BAND as they stood
-  // at the pick. The four stages here are part of HOLD_ADVANCE.
+  // bound. Each addFragSize step adds 128 bytes to the longest run to the
+  // next permitted cut, which HOLD_ADVANCE covers for addFragSize 0.
   //
-  // A frame that has not started can still wait in the MAC, for example
-  // behind the list hold, and a release would start it while its gate is
-  // closed. It is held unless the gate is open for HOLD_ADVANCE and the
-  // overhead, which covers its first fragment if it starts at once.
-  assign overhead_bytes = line_frame.wire_bytes - REMAIN_W'(line_frame.length);
+  // A frame that has not started is held unless its gate is open for its
+  // first fragment, or, while preemption is off, for the whole frame. A
+  // whole frame cannot be cut, so only the release path to the pins
+  // matters, and that is shorter than MIN_LATENCY, which the open time
+  // already leaves out. HOLD_ADVANCE is not added for it.
+  //
+  // The next frame can start before the end of the line frame is reported,
+  // so it is judged as not started during the line frame's last bytes. The
+  // hold can then cut the line frame only within those bytes.
+  assign frag_extra  = REMAIN_W'({mac_sch_add_frag_size, FRAG_STEP_W'(0)});
+  assign line_unsent = (mac_sch_pmac_sent < line_frame.length)
+                       ? REMAIN_W'(line_frame.length - mac_sch_pmac_sent) : '0;
+  assign next_window = REMAIN_W'(NEXT_WINDOW) + (frag_extra >> 1);
+  assign near_end    = mac_sch_pmac_busy && (line_unsent < next_window);
 
-  always_comb begin
-    if (!mac_sch_pmac_busy || (mac_sch_pmac_sent >= line_frame.length)) begin
-      remain = overhead_bytes;
-    end else begin
-      remain = line_frame.wire_bytes - REMAIN_W'(mac_sch_pmac_sent);
+  assign slot_frame[LINE] = line_frame;
+  assign slot_valid[LINE] = line_valid;
+  assign slot_busy[LINE]  = mac_sch_pmac_busy;
+  assign slot_frame[NEXT] = next_frame;
+  assign slot_valid[NEXT] = next_valid && near_end;
+  assign slot_busy[NEXT]  = 1'b0;
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+
+    assign whole[k] = !slot_busy[k] && !mac_sch_preempt_active;
+
+    always_comb begin
+      if (whole[k]) begin
+        remain[k] = slot_frame[k].wire_bytes;
+      end else if (slot_busy[k]) begin
+        remain[k] = slot_frame[k].wire_bytes - REMAIN_W'(slot_frame[k].length) + line_unsent
+                    + frag_extra;
+      end else begin
+        remain[k] = slot_frame[k].wire_bytes - REMAIN_W'(slot_frame[k].length) + frag_extra;
+      end
     end
-  end
 
-  assign product = HOLD_W'(remain_q) * HOLD_W'(regs_hold_byte_time);
+    // -------------------------------------------------------------------------
+    // Remainder against the open time
+    // -------------------------------------------------------------------------
+    // Each stage carries the class, validity and advance of its own frame.
+    // The four stages are part of HOLD_ADVANCE.
+    assign product[k] = HOLD_W'(remain_q[k]) * HOLD_W'(regs_hold_byte_time);
+    assign advance[k] = remain_whole_q[k] ? '0 : regs_hold_advance;
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      active_q        <= 1'b0;
-      class_q         <= '0;
-      remain_q        <= '0;
-      product_valid_q <= 1'b0;
-      product_class_q <= '0;
-      product_q       <= '0;
-      need_valid_q    <= 1'b0;
-      need_class_q    <= '0;
-      need_q          <= '0;
-    end else begin
-      active_q        <= mac_sch_preempt_active && line_valid;
-      class_q         <= line_frame.tclass;
-      remain_q        <= remain;
-      product_valid_q <= active_q;
-      product_class_q <= class_q;
-      product_q       <= product;
-      need_valid_q    <= product_valid_q;
-      need_class_q    <= product_class_q;
-      need_q          <= (OPEN_W + 1)'(product_q[HOLD_W-1:FRAC_W])
-                         + (OPEN_W + 1)'(product_q[FRAC_W-1:0] != '0)
-                         + (OPEN_W + 1)'(regs_hold_advance);
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        remain_valid_q[k]  <= 1'b0;
+        remain_class_q[k]  <= '0;
+        remain_q[k]        <= '0;
+        remain_whole_q[k]  <= 1'b0;
+        product_valid_q[k] <= 1'b0;
+        product_class_q[k] <= '0;
+        product_q[k]       <= '0;
+        advance_q[k]       <= '0;
+        need_valid_q[k]    <= 1'b0;
+        need_class_q[k]    <= '0;
+        need_q[k]          <= '0;
+      end else begin
+        remain_valid_q[k]  <= slot_valid[k] && !mac_sch_pmac_flush;
+        remain_class_q[k]  <= slot_frame[k].tclass;
+        remain_q[k]        <= remain[k];
+        remain_whole_q[k]  <= whole[k];
+        product_valid_q[k] <= remain_valid_q[k];
+        product_class_q[k] <= remain_class_q[k];
+        product_q[k]       <= product[k];
+        advance_q[k]       <= advance[k];
+        need_valid_q[k]    <= product_valid_q[k];
+        need_class_q[k]    <= product_class_q[k];
+        need_q[k]          <= (OPEN_W + 1)'(product_q[k][HOLD_W-1:FRAC_W])
+                              + (OPEN_W + 1)'(product_q[k][FRAC_W-1:0] != '0)
+                              + (OPEN_W + 1)'(advance_q[k]);
+      end
     end
-  end
 
-  assign fits = gate_hold_open[need_class_q]
-                && (gate_hold_unlimited[need_class_q]
-                    || (need_q <= (OPEN_W + 1)'(gate_hold_open_ns[need_class_q])));
+    assign fits[k] = !need_valid_q[k]
+                     || (gate_hold_open[need_class_q[k]]
+                         && (gate_hold_unlimited[need_class_q[k]]
+                             || (need_q[k] <= (OPEN_W + 1)'(gate_hold_open_ns[need_class_q[k]]))));
+
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       hold_sch_guard <= 1'b0;
     end else begin
-      hold_sch_guard <= need_valid_q && line_valid && !fits;
+      hold_sch_guard <= (fits != '1);
     end
   end
 

@@ -26,6 +26,7 @@ package arn_sch_pkg;
   localparam int BYTE_TIME_W = 4 + FRAC_W;                     // ns per byte, 4.16
   localparam int FIT_NS_W    = FIT_SUM_W + 4;                  // line time of the fit sum, ns
   localparam int PREEMPT_FIT = 124;                            // bytes sent before the first cut
+  localparam int FRAG_STEP_W = 7;                              // 128 more for each addFragSize step
   localparam int LIMIT_W     = 23;                             // hiCredit and loCredit, whole bits
 
   // gate control lists

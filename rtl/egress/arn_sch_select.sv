@@ -15,6 +15,7 @@ module arn_sch_select
   input  open_ns_t    [NUM_CLASSES-1:0]           gate_sel_open_ns,
   input  class_mask_t                             gate_sel_unlimited,
   input  logic                                    mac_sch_preempt_active,
+  input  logic        [1:0]                       mac_sch_add_frag_size,
   input  logic                                    hold_sel_pmac_stop,
 
   // queue heads and dequeue
@@ -50,6 +51,7 @@ module arn_sch_select
   logic        [15:0]                     owed_total_q;
   logic        [15:0]                     owed_express_q;
   logic        [15:0]                     cut_bytes_q;
+  frame_len_t                             preempt_fit_q;
   logic                                   charge_pmac_q;
 
   // jobs and request
@@ -173,7 +175,7 @@ module arn_sch_select
       owed_total_q   <= '0;
       owed_express_q <= '0;
     end else begin
-      cut_bytes_q    <= 16'(PREEMPT_FIT) + 16'(regs_sel_config.overhead);
+      cut_bytes_q    <= 16'(preempt_fit_q) + 16'(regs_sel_config.overhead);
       owed_total_q   <= owed_sum[16] ? '1 : owed_sum[15:0];
       owed_express_q <= mac_sch_preempt_active
                         ? owed_q[EXPRESS][OWED_W-1:FRAC_W] + owed_cut
@@ -243,13 +245,22 @@ module arn_sch_select
   // Fit test
   // ---------------------------------------------------------------------------
   // A preemptable frame with preemption in use must fit only up to its first
-  // permitted cut. The guard hold covers the rest.
+  // permitted cut. The guard hold covers the rest. The part before that cut
+  // grows by 128 bytes with every step of the MAC's addFragSize.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      preempt_fit_q <= frame_len_t'(PREEMPT_FIT);
+    end else begin
+      preempt_fit_q <= frame_len_t'(PREEMPT_FIT)
+                       + frame_len_t'({mac_sch_add_frag_size, FRAG_STEP_W'(0)});
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       fit_len[c] = qm_sch_head_len[c];
-      if (class_pmac[c] && mac_sch_preempt_active
-          && (qm_sch_head_len[c] > frame_len_t'(PREEMPT_FIT))) begin
-        fit_len[c] = frame_len_t'(PREEMPT_FIT);
+      if (class_pmac[c] && mac_sch_preempt_active && (qm_sch_head_len[c] > preempt_fit_q)) begin
+        fit_len[c] = preempt_fit_q;
       end
       fit_product[c] = fit_sum_q[c] * (FIT_SUM_W + BYTE_TIME_W)'(regs_sel_config.byte_time);
     end

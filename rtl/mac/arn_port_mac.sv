@@ -37,6 +37,9 @@ module arn_port_mac
   output logic                 mac_sch_preempt_active,
   output logic                 mac_sch_pmac_busy,
   output frame_len_t           mac_sch_pmac_sent,
+  output pmac_ended_t          mac_sch_pmac_ended,
+  output logic [1:0]           mac_sch_add_frag_size,
+  output logic                 mac_sch_pmac_flush,
 
   input  reg_req_t             mgmt_mac_req,
   output reg_rsp_t             mac_mgmt_rsp
@@ -393,12 +396,19 @@ module arn_port_mac
     .port_rst_n            (xgmii_rst_sync_n),
     .core_clk              (core_clk),
     .core_rst_n            (core_rst_n),
+    .joint_port_rst_n      (tx_port_joint_rst_n[1]),
+    .joint_core_rst_n      (tx_core_joint_rst_n[1]),
+    .fifo_wr_in_reset      (tx_wr_in_reset[1]),
+    .cfg_add_frag_size     (cfg_add_frag_size),
     .tx_report_pmac_start  (tx_report_pmac_start),
     .tx_report_pmac_bytes  (tx_report_pmac_bytes),
     .tx_report_pmac_done   (tx_report_pmac_done),
     .tx_report_frag_sent   (tx_report_frag_sent),
     .mac_sch_pmac_busy     (mac_sch_pmac_busy),
     .mac_sch_pmac_sent     (mac_sch_pmac_sent),
+    .mac_sch_pmac_ended    (mac_sch_pmac_ended),
+    .mac_sch_add_frag_size (mac_sch_add_frag_size),
+    .mac_sch_pmac_flush    (mac_sch_pmac_flush),
     .report_core_frag_gray (report_core_frag_gray)
   );
 
