@@ -78,6 +78,9 @@ module tb_sched;
   logic                         mac_preempt_active;
   logic                         mac_pmac_busy;
   frame_len_t                   mac_pmac_sent;
+  pmac_ended_t                  mac_pmac_ended;
+  logic       [1:0]             mac_add_frag_size;
+  logic                         mac_pmac_flush;
   reg_req_t                     mgmt_sch_req;
   reg_rsp_t                     sch_mgmt_rsp;
 
@@ -100,6 +103,9 @@ module tb_sched;
     .mac_sch_preempt_active (mac_preempt_active),
     .mac_sch_pmac_busy  (mac_pmac_busy),
     .mac_sch_pmac_sent  (mac_pmac_sent),
+    .mac_sch_pmac_ended (mac_pmac_ended),
+    .mac_sch_add_frag_size (mac_add_frag_size),
+    .mac_sch_pmac_flush (mac_pmac_flush),
     .sch_mac_hold       (sch_mac_hold),
     .sch_mgmt_sdu_drop  (sch_mgmt_sdu_drop),
     .mgmt_sch_req       (mgmt_sch_req),
@@ -1651,7 +1657,10 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   // MAC merge model: a preemptable frame starts after its handshake, sends
   // 2.7778 bytes a cycle at the minimum latency, and stops at a permitted cut
-  // two cycles after hold rises
+  // two cycles after hold rises. A frame started while preemption is off is
+  // sent whole. Busy, sent and the ended count reach the scheduler together
+  // as a snapshot every report_period cycles, or at random intervals between
+  // report_min and report_max when report_period is 0.
   // ---------------------------------------------------------------------------
   longint mac_start [$];
   int     mac_len   [$];
@@ -1659,41 +1668,62 @@ module tb_sched;
   real    mac_sent;
   real    mac_fragment;
   bit     mac_suspended;
+  bit     mac_busy;
+  bit     mac_cuttable;
+  int     mac_ended;
   logic   hold_sync1;
   logic   hold_sync2;
   int     mac_bytes_closed;
   int     mac_frames_done;
   int     mac_cuts;
   int     mac_start_delay = 20;
+  int     report_period   = 1;
+  int     report_min      = 4;
+  int     report_max      = 10;
+  int     report_wait;
+  int     report_ended;                                        // ended count of the last snapshot
+
+  function automatic real min_fragment();
+    return real'(64 * (1 + int'(mac_add_frag_size)) - 4);
+  endfunction
 
   always @(posedge clk) begin
     hold_sync1 <= sch_mac_hold;
     hold_sync2 <= hold_sync1;
-    if (!rst_n || !mac_preempt_active) begin
-      mac_pmac_busy <= 1'b0;
-      mac_pmac_sent <= '0;
+    if (!rst_n || mac_pmac_flush) begin
+      mac_pmac_busy  <= 1'b0;
+      mac_pmac_sent  <= '0;
+      mac_pmac_ended <= '0;
+      mac_busy       = 1'b0;
       mac_sent       = 0.0;
       mac_suspended  = 1'b0;
+      mac_ended      = 0;
+      report_ended   = 0;
+      report_wait    = 0;
+      mac_start.delete();
+      mac_len.delete();
+      mac_class.delete();
     end else begin
       if (sch_qm_deq_valid && qm_sch_deq_ready && sch_qm_deq_pmac && !sch_qm_deq_discard) begin
         mac_start.push_back(cycle + mac_start_delay);
         mac_len.push_back(int'(qm_sch_head_len[sch_qm_deq_class]));
         mac_class.push_back(int'(sch_qm_deq_class));
       end
-      if (!mac_pmac_busy) begin
+      if (!mac_busy) begin
         if (mac_start.size() != 0 && mac_start[0] <= cycle && !hold_sync2) begin
-          mac_pmac_busy <= 1'b1;
-          mac_sent       = 0.0;
-          mac_fragment   = 0.0;
-          mac_suspended  = 1'b0;
+          mac_busy      = 1'b1;
+          mac_cuttable  = mac_preempt_active;
+          mac_sent      = 0.0;
+          mac_fragment  = 0.0;
+          mac_suspended = 1'b0;
         end
       end else begin
         if (mac_suspended && !hold_sync2) begin
           mac_suspended = 1'b0;
           mac_fragment  = mac_sent;
         end
-        if (!mac_suspended && hold_sync2 && (mac_sent - mac_fragment >= 60.0)
-            && (real'(mac_len[0]) - mac_sent >= 64.0)) begin
+        if (!mac_suspended && mac_cuttable && hold_sync2 && (mac_sent - mac_fragment >= min_fragment())
+            && (real'(mac_len[0]) - mac_sent >= min_fragment() + 4.0)) begin
           mac_suspended = 1'b1;
           mac_cuts++;
         end
@@ -1702,14 +1732,27 @@ module tb_sched;
           if (((gm_gates_now(gm) >> mac_class[0]) & 1) == 0) mac_bytes_closed++;
           mac_sent += LINE_BYTES;
           if (mac_sent >= real'(mac_len[0])) begin
-            mac_pmac_busy <= 1'b0;
+            mac_busy = 1'b0;
+            mac_sent = 0.0;
             void'(mac_start.pop_front());
             void'(mac_len.pop_front());
             void'(mac_class.pop_front());
             mac_frames_done++;
+            mac_ended++;
           end
         end
-        mac_pmac_sent <= frame_len_t'(int'($floor(mac_sent)));
+      end
+
+      // snapshot to the scheduler
+      if (report_wait > 0) begin
+        report_wait--;
+      end else begin
+        mac_pmac_busy  <= mac_busy;
+        mac_pmac_sent  <= frame_len_t'(int'($floor(mac_sent)));
+        mac_pmac_ended <= pmac_ended_t'(mac_ended);
+        report_ended    = mac_ended;
+        report_wait     = (report_period > 0) ? report_period - 1
+                          : $urandom_range(report_max, report_min) - 1;
       end
     end
   end
@@ -1941,6 +1984,329 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Guard hold model: every preemptable pick in order, the frame of each
+  // snapshot found from its ended count, and the remainder rule of the
+  // Egress Scheduler document (section 7.2) four cycles before the hold
+  // register. The gate inputs are taken from the engine, whose outputs the
+  // gate cases check against the list model.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int  tclass;
+    int  length;
+    int  wire_bytes;                                           // with overhead and guard band
+  } hm_pick_t;
+
+  hm_pick_t hm_picks [$];
+  int       hm_ended;
+  int       hm_ended_last;
+  int       hm_guard_band;
+  int       hm_advance   = HOLD_ADV;
+  bit       hm_check;
+  int       hm_checked;
+  int       hm_skipped;
+  int       hm_raised;
+  int       hm_retired_max;
+  int       hm_level_max;
+  bit       hm_valid_q  [2][3];
+  int       hm_class_q  [2][3];
+  longint   hm_need_q   [2][3];
+  bit       hm_judge_q  [3];
+  bit       hm_expect;
+  bit       hm_expect_known;
+
+  always @(posedge clk) begin
+    bit       valid;
+    bit       judge;
+    int       remain;
+    longint   need;
+    int       index;
+    int       c;
+    hm_pick_t head;
+
+    // ended count of the snapshot, unwrapped
+    hm_ended      = hm_ended + int'(pmac_ended_t'(mac_pmac_ended - pmac_ended_t'(hm_ended_last)));
+    hm_ended_last = int'(mac_pmac_ended);
+
+    if (!rst_n || mac_pmac_flush) begin
+      hm_picks.delete();
+      hm_ended      = 0;
+      hm_ended_last = 0;
+    end
+
+    // remainder of the frame of this snapshot, and of the next frame during
+    // the last 64 x (1 + addFragSize) + 76 bytes reported unsent
+    index = hm_ended;
+    judge = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      valid = rst_n && !mac_pmac_flush && (index + k < hm_picks.size());
+      need  = 0;
+      c     = 0;
+      if (valid) begin
+        head = hm_picks[index + k];
+        c    = head.tclass;
+        if (k == 1) begin
+          remain = hm_picks[index].length - int'(mac_pmac_sent);
+          valid  = mac_pmac_busy && (remain < 140 + 64 * int'(mac_add_frag_size));
+        end
+        if ((k == 1 || !mac_pmac_busy) && !mac_preempt_active) begin
+          // sent whole: the frame, no advance
+          need = (longint'(head.wire_bytes) * longint'(BYTE_TIME) + 65535) / 65536;
+        end else begin
+          remain = (k == 0 && mac_pmac_busy) ? head.length - int'(mac_pmac_sent) : 0;
+          if (remain < 0) remain = 0;
+          remain += head.wire_bytes - head.length + 128 * int'(mac_add_frag_size);
+          need    = (longint'(remain) * longint'(BYTE_TIME) + 65535) / 65536 + longint'(hm_advance);
+        end
+      end
+      hm_valid_q[k][0] <= valid;
+      hm_class_q[k][0] <= c;
+      hm_need_q[k][0]  <= need;
+      for (int i = 2; i > 0; i--) begin
+        hm_valid_q[k][i] <= hm_valid_q[k][i-1];
+        hm_class_q[k][i] <= hm_class_q[k][i-1];
+        hm_need_q[k][i]  <= hm_need_q[k][i-1];
+      end
+    end
+
+    // expected hold register after this edge, from the gates now
+    hm_expect_known <= rst_n && hm_judge_q[2];
+    hm_expect       <= 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (hm_valid_q[k][2]
+          && !(dut.gate_open[hm_class_q[k][2]]
+               && (dut.gate_unlimited[hm_class_q[k][2]]
+                   || (hm_need_q[k][2] <= longint'(dut.gate_open_ns[hm_class_q[k][2]]))))) begin
+        hm_expect <= 1'b1;
+      end
+    end
+    for (int i = 2; i > 0; i--) hm_judge_q[i] <= hm_judge_q[i-1];
+    hm_judge_q[0] <= judge && rst_n;
+
+    if (hm_check && rst_n) begin
+      if (!hm_expect_known) begin
+        hm_skipped++;
+      end else begin
+        if (dut.hold_guard !== hm_expect) begin
+          fail($sformatf("guard hold %0b, remainder rule gives %0b", dut.hold_guard, hm_expect));
+        end
+        hm_checked++;
+        if (hm_expect) hm_raised++;
+      end
+      if (int'(dut.u_hold.retire) > hm_retired_max) hm_retired_max = int'(dut.u_hold.retire);
+      if (int'(dut.u_hold.level) > hm_level_max) hm_level_max = int'(dut.u_hold.level);
+    end
+
+    // record the pick after this edge's judgement
+    if (rst_n && !mac_pmac_flush && sch_qm_deq_valid && qm_sch_deq_ready && sch_qm_deq_pmac
+        && !sch_qm_deq_discard) begin
+      hm_pick_t p;
+      p.tclass  = int'(sch_qm_deq_class);
+      p.length  = int'(qm_sch_head_len[sch_qm_deq_class]);
+      p.wire_bytes = p.length + OVERHEAD + hm_guard_band;
+      hm_picks.push_back(p);
+    end
+  end
+
+  task automatic hm_start();
+    hm_checked     = 0;
+    hm_skipped     = 0;
+    hm_raised      = 0;
+    hm_retired_max = 0;
+    hm_level_max   = 0;
+    hm_check       = 1'b1;
+  endtask
+
+  // Preemptable traffic through a gate of class 1, open open_ns of every
+  // 5,000 ns, until frames have ended. No byte may leave in a closed window.
+  task automatic run_pmac_flood(int open_ns, int min_len, int max_len, int frames, string name);
+    longint change;
+    reg_write(REG_PMAC_MASK, 32'h02);
+    mac_bytes_closed = 0;
+    mac_frames_done  = 0;
+    mac_cuts         = 0;
+    gates_on();
+    gm_list[1].delete();
+    gm_list[1].push_back('{gates: 'h02, op: 0, interval: open_ns});
+    gm_list[1].push_back('{gates: 'h00, op: 0, interval: 5000 - open_ns});
+    gm_cycle[1] = 5000;
+    gm_ext[1]   = 0;
+    gm_base[1]  = now_int() + 8000;
+    commit_list(1, change);
+    refill[1]     = 1'b1;
+    refill_min[1] = min_len;
+    refill_max[1] = max_len;
+    while (mac_frames_done < frames) begin
+      idle(1);
+      if (cycle > WATCHDOG - 10) fail($sformatf("%s: preemptable frames did not finish", name));
+    end
+    refill[1] = 1'b0;
+    while (tb_q[1].size() != 0 || mac_busy || mac_start.size() != 0) begin
+      idle(1);
+      if (cycle > WATCHDOG - 10) fail($sformatf("%s: preemptable frames did not drain", name));
+    end
+    if (mac_bytes_closed != 0) begin
+      fail($sformatf("%s: %0d preemptable byte times in a closed window", name, mac_bytes_closed));
+    end
+    gates_off();
+  endtask
+
+  task automatic end_pmac_case();
+    hm_check           = 1'b0;
+    report_period      = 1;
+    mac_preempt_active = 1'b0;
+    mac_add_frag_size  = '0;
+    reg_write(REG_PMAC_MASK, 32'h00);
+    quiesce();
+  endtask
+
+  // Back-to-back 64-byte preemptable frames reported every 4 to 10 cycles,
+  // then every 120 cycles so that several frames end between two reports.
+  task automatic case_hold_back_to_back();
+    logic [1:0] modes [NUM_CLASSES];
+    int         frames;
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    restart();
+    mac_preempt_active = 1'b1;
+    report_period      = 0;
+    hm_start();
+    run_pmac_flood(3000, 60, 60, 400, "hold_back_to_back");
+    frames = mac_frames_done;
+    if (hm_checked < 10000) fail("hold_back_to_back: too few cycles checked");
+    if (hm_raised == 0) fail("hold_back_to_back: the guard hold never rose");
+    $display("case hold back to back: %0d frames of 64 bytes, reports every 4 to 10 cycles, hold checked in %0d cycles (high in %0d), at most %0d frames tracked",
+             frames, hm_checked, hm_raised, hm_level_max);
+
+    report_period = 120;
+    hm_start();
+    run_pmac_flood(3000, 60, 60, 300, "hold_back_to_back");
+    if (hm_retired_max < 3) fail($sformatf("hold_back_to_back: at most %0d frames ended between reports", hm_retired_max));
+    $display("case hold back to back: %0d frames reported every 120 cycles, up to %0d ended between two reports, at most %0d tracked, hold checked in %0d cycles",
+             mac_frames_done, hm_retired_max, hm_level_max, hm_checked);
+    end_pmac_case();
+  endtask
+
+  // Preemption switched off and on while frames of 1,000 to 1,500 bytes are
+  // queued, then a flush of the preemptable channel in mid-traffic.
+  task automatic case_hold_preempt_switch();
+    logic [1:0] modes [NUM_CLASSES];
+    longint     change;
+    int         switches;
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    restart();
+    reg_write(REG_PMAC_MASK, 32'h02);
+    mac_preempt_active = 1'b1;
+    report_period      = 0;
+    mac_bytes_closed   = 0;
+    mac_frames_done    = 0;
+    hm_start();
+    gates_on();
+    gm_list[1].delete();
+    gm_list[1].push_back('{gates: 'h02, op: 0, interval: 3000});
+    gm_list[1].push_back('{gates: 'h00, op: 0, interval: 2000});
+    gm_cycle[1] = 5000;
+    gm_ext[1]   = 0;
+    gm_base[1]  = now_int() + 8000;
+    commit_list(1, change);
+    refill[1]     = 1'b1;
+    refill_min[1] = 1000;
+    refill_max[1] = 1500;
+    switches = 0;
+    for (int n = 0; n < 16; n++) begin
+      idle(1500 + $urandom_range(1500));
+      @(negedge clk);
+      mac_preempt_active = !mac_preempt_active;
+      switches++;
+    end
+    mac_preempt_active = 1'b1;
+    idle(3000);
+
+    // joint reset of the preemptable channel
+    @(negedge clk);
+    mac_pmac_flush = 1'b1;
+    idle(20);
+    @(negedge clk);
+    mac_pmac_flush = 1'b0;
+    if (dut.u_hold.level != '0) fail("hold_preempt_switch: frames still tracked after a flush");
+    mac_frames_done = 0;
+    while (mac_frames_done < 20) begin
+      idle(1);
+      if (cycle > WATCHDOG - 10) fail("hold_preempt_switch: no frame after the flush");
+    end
+    refill[1] = 1'b0;
+    while (tb_q[1].size() != 0 || mac_busy || mac_start.size() != 0) idle(1);
+    if (mac_bytes_closed != 0) begin
+      fail($sformatf("hold_preempt_switch: %0d preemptable byte times in a closed window", mac_bytes_closed));
+    end
+    gates_off();
+    $display("case hold preempt switch: %0d switches with frames queued and a flush, hold checked in %0d cycles, no byte in a closed window",
+             switches, hm_checked);
+    end_pmac_case();
+  endtask
+
+  // addFragSize 1 to 3: the longer first fragment is fitted and held for.
+  task automatic case_hold_frag_size();
+    logic [1:0] modes [NUM_CLASSES];
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    for (int size = 1; size <= 3; size++) begin
+      restart();
+      mac_add_frag_size  = 2'(size);
+      mac_preempt_active = 1'b1;
+      report_period      = 0;
+      hm_start();
+      run_pmac_flood(2500, 60, 1500, 60, "hold_frag_size");
+      if (mac_cuts == 0) fail($sformatf("hold_frag_size: no cut with addFragSize %0d", size));
+      if (dut.u_select.preempt_fit_q != frame_len_t'(128 * (1 + size) - 4)) fail("hold_frag_size: fit length");
+      $display("case hold frag size: addFragSize %0d, %0d frames, %0d cut, hold checked in %0d cycles, no byte in a closed window",
+               size, mac_frames_done, mac_cuts, hm_checked);
+      end_pmac_case();
+    end
+  endtask
+
+  // Frames of classes 1 and 2 alternate while the window of class 1 closes
+  // and class 2 stays open. The hold must follow the frame on the line
+  // exactly as each one ends, with no pulse from the frame before.
+  task automatic case_hold_completion();
+    logic [1:0] modes [NUM_CLASSES];
+    longint     change;
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    restart();
+    reg_write(REG_PMAC_MASK, 32'h06);
+    mac_preempt_active = 1'b1;
+    report_period      = 0;
+    mac_bytes_closed   = 0;
+    mac_frames_done    = 0;
+    hm_start();
+    gates_on();
+    gm_list[1].delete();
+    gm_list[1].push_back('{gates: 'h06, op: 0, interval: 2000});
+    gm_list[1].push_back('{gates: 'h04, op: 0, interval: 1500});
+    gm_cycle[1] = 3500;
+    gm_ext[1]   = 0;
+    gm_base[1]  = now_int() + 8000;
+    commit_list(1, change);
+    for (int i = 0; i < 150; i++) begin
+      tb_q[1].push_back(plain(60 + $urandom_range(300)));
+      tb_q[2].push_back(plain(60 + $urandom_range(300)));
+    end
+    while (tb_q[1].size() != 0 || tb_q[2].size() != 0 || mac_busy || mac_start.size() != 0) begin
+      idle(1);
+      if (cycle > WATCHDOG - 10) fail("hold_completion: frames did not finish");
+    end
+    if (mac_frames_done != 300) fail("hold_completion: frames lost");
+    if (mac_bytes_closed != 0) begin
+      fail($sformatf("hold_completion: %0d preemptable byte times in a closed window", mac_bytes_closed));
+    end
+    gates_off();
+    $display("case hold completion: 300 frames of two classes, hold equal to the remainder rule in %0d cycles (high in %0d)",
+             hm_checked, hm_raised);
+    end_pmac_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1953,6 +2319,13 @@ module tb_sched;
     mac_preempt_active = 1'b0;
     mac_pmac_busy      = 1'b0;
     mac_pmac_sent      = '0;
+    mac_pmac_ended     = '0;
+    mac_add_frag_size  = '0;
+    mac_pmac_flush     = 1'b0;
+    hm_check           = 1'b0;
+    hm_ended           = 0;
+    hm_ended_last      = 0;
+    hm_guard_band      = 0;
     gm_check     = 1'b0;
     gm_open_on   = 1'b0;
     gm_latency   = MIN_LATENCY;
@@ -2005,6 +2378,10 @@ module tb_sched;
     case_hold();
     case_hold_short_window();
     case_express_over_preemptable();
+    case_hold_back_to_back();
+    case_hold_preempt_switch();
+    case_hold_frag_size();
+    case_hold_completion();
     case_mixed_random();
 
     $display("PASS");
