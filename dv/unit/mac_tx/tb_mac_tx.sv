@@ -69,6 +69,9 @@ module tb_mac_tx;
   logic                  mac_sch_preempt_active;
   logic                  mac_sch_pmac_busy;
   frame_len_t            mac_sch_pmac_sent;
+  pmac_ended_t           mac_sch_pmac_ended;
+  logic       [1:0]      mac_sch_add_frag_size;
+  logic                  mac_sch_pmac_flush;
   reg_req_t              mgmt_mac_req;
   reg_rsp_t              mac_mgmt_rsp;
 
@@ -99,6 +102,9 @@ module tb_mac_tx;
     .mac_sch_preempt_active (mac_sch_preempt_active),
     .mac_sch_pmac_busy      (mac_sch_pmac_busy),
     .mac_sch_pmac_sent      (mac_sch_pmac_sent),
+    .mac_sch_pmac_ended     (mac_sch_pmac_ended),
+    .mac_sch_add_frag_size  (mac_sch_add_frag_size),
+    .mac_sch_pmac_flush     (mac_sch_pmac_flush),
     .mgmt_mac_req           (mgmt_mac_req),
     .mac_mgmt_rsp           (mac_mgmt_rsp)
   );
@@ -297,6 +303,7 @@ module tb_mac_tx;
   int          pins_upper;
   int          pins_lower;
   bit          pins_busy;
+  int          pins_ended;                                     // preemptable frames ended at the pins
 
   function automatic void deliver(int channel, bytes_t data);
     bytes_t expected;
@@ -514,7 +521,10 @@ module tb_mac_tx;
           line_in_packet = 1'b0;
           if (line_pmac_packet) pins_base = pins_base + pins_fragment - 4;
           pins_fragment = 0;
-          if (line_pmac_packet && !open_frame) pins_busy = 1'b0;
+          if (line_pmac_packet && !open_frame) begin
+            pins_busy = 1'b0;
+            pins_ended++;
+          end
           line_pmac_packet = 1'b0;
         end else begin
           line_bytes.push_back(value);
@@ -550,6 +560,7 @@ module tb_mac_tx;
     int     frame;
     bit     busy;
     int     lower;
+    int     ended;
   } pins_sample_t;
 
   pins_sample_t report_history [$];
@@ -558,7 +569,7 @@ module tb_mac_tx;
 
   function automatic void report_history_push();
     report_history.push_back('{time_ps: $time, frame: pins_frame, busy: pins_busy,
-                               lower: pins_lower});
+                               lower: pins_lower, ended: pins_ended});
     while (report_history.size() > 40) begin
       void'(report_history.pop_front());
     end
@@ -603,6 +614,62 @@ module tb_mac_tx;
       end
     end
   end
+
+  // Ended count: never ahead of the frames whose last data byte has reached
+  // the pins, and at least the count at the pins 64 ns earlier. It is judged
+  // from a quiet line on, while ended_check is set.
+  int     report_ended;
+  int     report_ended_last;
+  int     ended_base_report;
+  int     ended_base_pins;
+  bit     ended_check;
+  longint ended_checks;
+
+  always @(posedge core_clk) begin
+    int oldest;
+    int reported;
+    report_ended      = report_ended + int'(pmac_ended_t'(mac_sch_pmac_ended
+                                                         - pmac_ended_t'(report_ended_last)));
+    report_ended_last = int'(mac_sch_pmac_ended);
+    if (ended_check) begin
+      if (mac_sch_pmac_flush) fail("preemptable channel flushed without a reset");
+      reported = report_ended - ended_base_report;
+      if (reported > pins_ended - ended_base_pins + int'(pins_busy)) begin
+        fail($sformatf("ended count %0d ahead of %0d frames at the pins", reported,
+                       pins_ended - ended_base_pins));
+      end
+      oldest = -1;
+      for (int i = report_history.size() - 1; i >= 0; i--) begin
+        if ($time - report_history[i].time_ps > REPORT_LAG_PS) begin
+          oldest = i;
+          break;
+        end
+      end
+      if (oldest >= 0 && reported < report_history[oldest].ended - ended_base_pins) begin
+        fail($sformatf("ended count %0d behind %0d frames at the pins 64 ns ago", reported,
+                       report_history[oldest].ended - ended_base_pins));
+      end
+      ended_checks++;
+    end
+  end
+
+  task automatic ended_start();
+    wait_core(100);
+    ended_base_report = report_ended;
+    ended_base_pins   = pins_ended;
+    ended_check       = 1'b1;
+  endtask
+
+  task automatic ended_finish(string name, int expected);
+    int reported;
+    wait_core(100);
+    reported = report_ended - ended_base_report;
+    ended_check = 1'b0;
+    if (reported != expected || pins_ended - ended_base_pins != expected) begin
+      fail($sformatf("%s: ended count %0d, %0d frames at the pins, %0d sent", name, reported,
+                     pins_ended - ended_base_pins, expected));
+    end
+  endtask
 
   // ===========================================================================
   // Register bus
@@ -1074,6 +1141,45 @@ module tb_mac_tx;
              frames_pmac, frames_cut, fragments, frames_express);
     $display("case report: %0d checks, largest lag of sent %0d ps, limit %0d ps", report_checks,
              report_lag_max_ps, REPORT_LAG_PS);
+
+    // -------------------------------------------------------------------------
+    // Ended count with back-to-back 64-byte preemptable frames
+    // -------------------------------------------------------------------------
+    // Each frame takes 67.2 ns on the line, about as long as one report, so
+    // the count must move by frames and not by edges of busy. Then the same
+    // with express frames cutting longer preemptable ones.
+    preempt_without_verify(0);
+    begin
+      int prior;
+      int prior_express;
+      int prior_cut;
+      ended_start();
+      prior = frames_pmac;
+      for (int i = 0; i < 300; i++) queue_frame(1, 60);
+      wait_drained();
+      ended_finish("report_ended", 300);
+      if (frames_pmac != prior + 300) fail("report_ended: preemptable frames lost");
+      $display("case report_ended: 300 back-to-back 64-byte preemptable frames, ended count equal to the frames at the pins in %0d checks",
+               ended_checks);
+
+      for (int add = 0; add < 4; add++) begin
+        preempt_without_verify(add);
+        if (mac_sch_add_frag_size != 2'(add)) fail("report_ended: addFragSize not reported");
+        ended_start();
+        prior         = frames_pmac;
+        prior_express = frames_express;
+        prior_cut     = frames_cut;
+        for (int i = 0; i < 60; i++) begin
+          queue_frame(1, ($urandom_range(3) == 0) ? 60 : $urandom_range(1500, 300));
+          if ($urandom_range(1) == 0) queue_frame(0, $urandom_range(200, 60));
+        end
+        wait_drained();
+        ended_finish("report_ended", 60);
+        if (frames_pmac != prior + 60) fail("report_ended: preemptable frames lost");
+        $display("case report_ended: addFragSize %0d, 60 preemptable frames (%0d cut) with %0d express frames, ended count exact",
+                 add, frames_cut - prior_cut, frames_express - prior_express);
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Port reset while a frame is suspended
