@@ -80,8 +80,8 @@ STATUS shows them.
 An express frame sees its own view of the bytes owed. While
 ``mac_sch_preempt_active`` is low it is the sum. While it is high, the
 express frame waits for a preemptable frame on the line only up to its next
-permitted cut, so the view is the express count plus at most 124 bytes plus
-WIRE_OVERHEAD of the preemptable count. Express picks and the fit test of
+permitted cut, so the view is the express count plus at most the first-cut
+length of section 6.1 plus WIRE_OVERHEAD of the preemptable count. Express picks and the fit test of
 express classes use this view, and preemptable ones use the sum. Each view
 is registered a cycle after the counts. WIRE_OVERHEAD resets to 24 bytes,
 which are the FCS (4), preamble (8) and inter-packet gap (12). The head length
@@ -385,9 +385,13 @@ For an express class and for a preemptable class while
 ``mac_sch_preempt_active`` is low, ``length`` is the whole head length, so a
 frame is selected only if it ends before its gate closes. For a preemptable
 class while ``mac_sch_preempt_active`` is high, ``length`` is the smaller of
-the head length and 124 bytes, the longest part of a frame that the MAC merge
-sublayer may have to send before its first permitted cut. The rest is
-covered by the hold of section 7.2.
+the head length and the first-cut length ``128 x (1 + addFragSize) - 4``
+bytes, which is the longest part of a frame that the MAC merge sublayer may
+have to send before its first permitted cut (Port MAC, section 3.5.4). The
+rest is covered by the hold of section 7.2. The first-cut length is 124, 252,
+380 or 508 bytes. addFragSize is the value that the MAC reports with its
+progress (``mac_sch_add_frag_size``, Port MAC section 3.5.6), and the
+first-cut length is registered from it.
 
 6.2 Latency to the pins
 -----------------------
@@ -481,41 +485,107 @@ the pins. Its reset value of 180 ns covers the two-stage synchronizer into
 the XGMII domain (19.2 ns at most), up to 123 bytes of a preemptable frame
 before its next permitted cut or its end, with the mCRC (about 102 ns), and
 the four cycles of the guard hold pipeline (8.9 ns). It holds for an
-addFragSize of 0. A larger addFragSize lengthens the shortest fragment to
+addFragSize of 0. The guard hold adds the line time of the longer fragments
+itself (section 7.2), so a larger addFragSize needs no change of HOLD_ADVANCE
+for the guard hold. For the list hold it lengthens the shortest fragment to
 ``64 x (1 + addFragSize) - 4`` bytes, and HOLD_ADVANCE must then grow by
 0.8 ns for every added byte.
 
 7.2 Guard hold
 --------------
 
-While ``mac_sch_preempt_active`` is high, the scheduler records the class and
-length of every preemptable frame it picks in a FIFO of eight entries. The
-oldest entry is the next preemptable frame of the MAC. While
-``mac_sch_pmac_busy`` is high it is the frame on the line, and it is removed
-when ``mac_sch_pmac_busy`` falls. While preemption is active and that frame's
-remainder
+The guard hold stops a preemptable frame at a permitted cut before its
+gate closes, and keeps a preemptable frame from starting when its gate will
+not stay open long enough (DR-3).
 
-``(length - mac_sch_pmac_sent + WIRE_OVERHEAD + GUARD_BAND) x BYTE_TIME + HOLD_ADVANCE``
+The scheduler records the class, the length and the wire bytes (length plus
+WIRE_OVERHEAD plus GUARD_BAND, as they stand at the pick) of every
+preemptable frame that it picks and does not discard, in a FIFO of 16
+entries. Frames are recorded whatever the state of preemption, because the
+MAC sends all of them in pick order on its preemptable channel. The MAC
+reports with ``mac_sch_pmac_busy`` and ``mac_sch_pmac_sent`` the number of
+preemptable frames that have ended, ``mac_sch_pmac_ended`` (Port MAC,
+section 3.5.6). In the cycle in which a report arrives, the scheduler removes
+as many entries as that count has advanced, so the oldest entry left is
+always the frame that busy and sent describe. This holds however many frames
+end between two reports. Ends beyond the recorded frames are dropped.
 
-exceeds ``open(c)`` of its class, or the class's gate is closed, the guard
-hold is high (DR-3). It stays high until the remainder fits again, which
-happens only once the gate has opened again with room for it. Because
-``mac_sch_pmac_sent`` is a lower bound, the remainder is an upper bound. The
-MAC states a lag of at most 64 ns for it, which only makes the hold earlier.
+The FIFO depth follows from the frames that can be picked and not yet
+reported ended. These are at most two jobs (section 8), twelve frames of two
+words in the 16 words of the preemptable transmit FIFO and the 9 words of its
+queue (Port MAC, section 1), the frame on the line, and one frame whose end
+is still crossing, because the report lags by at most 64 ns and the shortest
+frame takes 67.2 ns on the line. That is 16 frames, and an assertion checks
+that every pick finds room.
 
-A frame that has not started (``mac_sch_pmac_busy`` low) is checked in the
-same way with a remainder of no data bytes, so it needs an open time of
-``(WIRE_OVERHEAD + GUARD_BAND) x BYTE_TIME + HOLD_ADVANCE``. Such a frame can
-wait in the MAC past its pick, for example behind Set-And-Hold-MAC, and
-without the check a release would start it while its gate is closed.
-HOLD_ADVANCE covers its first fragment if it starts at once.
+The guard hold is high while the frame recorded oldest, or the next frame
+during the last bytes of the oldest, does not fit. A frame of class ``c``
+does not fit when the gate of ``c`` is closed or when
+
+``ceil(bytes x BYTE_TIME) + advance > open(c)``
+
+with ``bytes`` and ``advance`` from the following table. ``extra`` is
+``128 x addFragSize``, the bytes by which the longest run to the next
+permitted cut exceeds that of addFragSize 0, which HOLD_ADVANCE covers.
+
+================================= ====================================================== ============
+Frame                             bytes                                                  advance
+================================= ====================================================== ============
+Busy (the oldest, while           ``length - mac_sch_pmac_sent`` (at least 0)            HOLD_ADVANCE
+``mac_sch_pmac_busy`` is high)    ``+ WIRE_OVERHEAD + GUARD_BAND + extra``
+Not started, preemption active    ``WIRE_OVERHEAD + GUARD_BAND + extra``                 HOLD_ADVANCE
+Not started, preemption not       ``length + WIRE_OVERHEAD + GUARD_BAND``                0
+active
+================================= ====================================================== ============
+
+Because ``mac_sch_pmac_sent`` is a lower bound, the remainder of a busy
+frame is an upper bound. A frame that has not started can wait in the MAC
+past its pick, for example behind Set-And-Hold-MAC, and a release would start
+it while its gate is closed. While preemption is active such a frame needs
+room for its first fragment, which HOLD_ADVANCE covers. While preemption is
+not active it will be sent whole, so it needs room for the whole frame. It
+cannot be cut, so only the release path to the pins matters, and that path
+is shorter than MIN_LATENCY, which ``open(c)`` already leaves out
+(section 6.2). No advance is added for it.
+
+The next frame can start before the end of the oldest is reported. It is
+therefore also judged, as not started, while fewer than
+``64 x (1 + addFragSize) + 76`` bytes of the oldest are reported unsent. That
+is the shortest final fragment, ``64 x (1 + addFragSize) - 4`` bytes, plus
+the 80 byte times of report lag. A hold raised for the next frame can cut the
+oldest only within those last bytes.
+
+The rule is evaluated in four registered stages, each carrying the class
+and validity of its own frame. The guard hold in cycle ``n`` is the rule
+applied to the report and the FIFO of cycle ``n - 4`` and to the gates of
+cycle ``n - 1``. It changes only when the rule does and never pulses on data
+of a frame that has ended.
+
+Preemption may change while frames are recorded or on the line. Recording
+does not depend on it, and the rule of every cycle uses the present
+``mac_sch_preempt_active``. A frame picked with the first-cut fit of
+section 6.1 that is sent whole after preemption falls is therefore held
+until its whole remainder fits. ``mac_sch_preempt_active`` lags the port
+domain by up to three core cycles, so a frame that the MAC starts within
+that lag of a change is judged in the form it was not started with for up to
+seven cycles.
+
+The progress report is reset together with the joint reset of the
+preemptable transmit FIFO, which a port reset and a core reset both cause
+(Port MAC, section 5). ``mac_sch_pmac_flush`` is high while the core side of
+the report is in that reset. The FIFO is then emptied, no pick is recorded,
+no preemptable class is picked, and the guard hold falls four cycles later.
+A frame picked before the flush whose first word reaches the transmit FIFO
+after the joint reset is sent without an entry. Its end then removes a later
+entry, so the hold is judged on the wrong frame until the preemptable
+channel is empty again.
 
 7.3 Hold output
 ---------------
 
 ``sch_mac_hold`` is registered and high while the list hold, the guard hold
 or a resynchronisation (section 5.6) is high. Preemptable classes are not
-picked while it is high.
+picked while it or ``mac_sch_pmac_flush`` is high.
 
 8 Jobs and Timing
 =================
@@ -717,8 +787,30 @@ hold                    Set-And-Hold-MAC and Set-And-Release-MAC edges within
                         700 ns after their pick, past Set-And-Hold-MAC and a
                         release into a closed gate: no byte while the gate
                         is closed
+hold back to back       With preemption active, 400 back-to-back preemptable
+                        frames of 64 bytes in 3-us windows with the progress
+                        reported every 4 to 10 cycles, then 300 with a report
+                        every 120 cycles, so that several frames end between
+                        two reports
+hold preempt switch     Frames of 1,000 to 1,500 bytes in 3-us windows while
+                        preemption is switched 16 times, then a flush in
+                        mid-traffic: no frame tracked after it
+hold frag size          Frames of 64 to 1,500 bytes in 2.5-us windows for
+                        addFragSize 1 to 3, cut at the longer fragments, and
+                        the first-cut length of section 6.1
+hold completion         300 frames of two preemptable classes whose windows
+                        close at different times, reported every 4 to 10
+                        cycles
 mixed random            Random arrivals, modes, channels and ready delays
 ======================= =====================================================
+
+In the last four hold cases the MAC model starts, cuts and ends frames and
+reports busy, sent and the ended count as one snapshot. Every cycle the
+guard hold is compared with a model of the rule of section 7.2, which keeps
+its own list of preemptable picks and finds the frame of each snapshot from
+its ended count. The model takes the gate state and open times from the
+engine, which the gate cases check against the schedule. No preemptable
+byte may leave while its gate is closed.
 
 The measured figures are listed in the following table.
 
@@ -735,8 +827,8 @@ Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 
 The bound checkers assert that no express frame is picked that cannot end
 before its gate closes, that no preemptable frame is picked while hold is
-high, that the guard hold rises within four cycles of a remainder that no
-longer fits, that the gates are closed during a resynchronisation, and that
+high, that the guard hold equals the rule of section 7.2 four cycles late, that
+every preemptable pick finds room in its FIFO, that the gates are closed during a resynchronisation, and that
 the search and the sweep end in bounded time.
 
 11 Latency Bounds of Reserved Streams

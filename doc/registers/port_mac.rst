@@ -738,24 +738,49 @@ suspended frame resumes, or the next preemptable frame may start, at the
 next mPacket boundary.
 
 3.5.6 Progress report to the scheduler
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The port domain keeps two values for the preemptable frame in progress,
-whatever its form. They are updated three XGMII cycles after the sequencer
+The port domain keeps three values for the preemptable channel, whatever the
+form of its frames. They are updated three XGMII cycles after the sequencer
 takes a slice, which is two cycles after the slice is on the pins, or one
 cycle after for the upper half of a lane 4 start. ``busy`` rises with the
 frame's first slice so counted and falls with its last data slice, or three
 cycles after the frame is abandoned. ``sent`` is the number of data bytes of
-the frame counted so far, and is 0 while ``busy`` is low. Both cross into the core together through a
-request and acknowledge handshake and appear as ``mac_sch_pmac_busy`` and
-``mac_sch_pmac_sent``.
+the frame counted so far, and is 0 while ``busy`` is low. ``ended`` counts
+the frames whose ``busy`` has fallen, modulo 16. The three values and the
+``ADD_FRAG_SIZE`` in use in the port domain cross into the core together,
+as one snapshot, through a request and acknowledge handshake. A frame that
+ends between two snapshots is therefore still counted, and the scheduler can
+attribute ``sent`` to the right frame however many frames ended in between.
 
 ``mac_sch_pmac_sent`` is therefore a lower bound of the bytes on the pins.
 Its lag is at most 10 XGMII cycles (64 ns, 80 byte times): at every core edge,
-``mac_sch_pmac_busy`` and ``mac_sch_pmac_sent`` equal the port values of some
-XGMII cycle that ended at most 64 ns earlier. ``mac_sch_preempt_active``
-crosses through ``arn_sync`` with two stages and lags by at most 3 core
-cycles.
+``mac_sch_pmac_busy``, ``mac_sch_pmac_sent`` and ``mac_sch_pmac_ended`` equal
+the port values of some XGMII cycle that ended at most 64 ns earlier.
+``mac_sch_preempt_active`` crosses through ``arn_sync`` with two stages and
+lags by at most 3 core cycles.
+
+The report, its handshake and ``ended`` are reset on both sides by the joint
+reset of the preemptable transmit FIFO (section 5), so the count restarts
+from 0 together with the frames that the FIFO held. ``mac_sch_pmac_flush``
+tells the scheduler that this reset is in progress. The signals to and from
+the scheduler are listed in the following table. All are in the core domain.
+
+=========================== ===== ====== ===================================================
+Signal                      Dir   Width  Description
+=========================== ===== ====== ===================================================
+``sch_mac_hold``            in    1      Hold and release (section 3.5.5)
+``mac_sch_preempt_active``  out   1      Preemption active (section 3.5.2)
+``mac_sch_pmac_busy``       out   1      ``busy`` of the snapshot
+``mac_sch_pmac_sent``       out   14     ``sent`` of the snapshot, bytes
+``mac_sch_pmac_ended``      out   4      ``ended`` of the snapshot, wraps
+``mac_sch_add_frag_size``   out   2      ``ADD_FRAG_SIZE`` in use in the port domain, from
+                                         the snapshot
+``mac_sch_pmac_flush``      out   1      High while the core side of the report is in the
+                                         joint reset of the preemptable transmit FIFO, and
+                                         for three core cycles after, which cover its reset
+                                         synchronizer
+=========================== ===== ====== ===================================================
 
 3.5.7 Verification
 ^^^^^^^^^^^^^^^^^^
@@ -1025,6 +1050,12 @@ Case                        Stimulus and check
                             counts seen.
 ``report``                  Throughout ``mixed``, ``mac_sch_pmac_busy`` and
                             ``mac_sch_pmac_sent`` against the pins (section 3.5.6).
+``report_ended``            300 back-to-back preemptable frames of 64 bytes, then 60 frames
+                            of 64 to 1,500 bytes with express frames for each
+                            ``ADD_FRAG_SIZE``: ``mac_sch_pmac_ended`` at every core edge
+                            no higher than the frames ended at the pins and no lower than
+                            those of 64 ns before, equal to the frames sent after each run,
+                            and ``mac_sch_add_frag_size`` equal to the value set.
 ``port_reset_suspended``    Port reset while a frame is suspended: no continuation, the next
                             SMD-S carries frame count 0, later frames intact.
 ``port_reset_on_line``      Port reset while a fragment is on the line: the fragment is cut,
