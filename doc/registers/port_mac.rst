@@ -1051,8 +1051,8 @@ Case                        Stimulus and check
 ``report``                  Throughout ``mixed``, ``mac_sch_pmac_busy`` and
                             ``mac_sch_pmac_sent`` against the pins (section 3.5.6).
 ``report_ended``            300 back-to-back preemptable frames of 64 bytes, then 60 frames
-                            of 64 to 1,500 bytes with express frames for each
-                            ``ADD_FRAG_SIZE``: ``mac_sch_pmac_ended`` at every core edge
+                            of 64 to 1,500 bytes with express frames and hold pulses
+                            for each ``ADD_FRAG_SIZE``: ``mac_sch_pmac_ended`` at every core edge
                             no higher than the frames ended at the pins and no lower than
                             those of 64 ns before, equal to the frames sent after each run,
                             and ``mac_sch_add_frag_size`` equal to the value set.

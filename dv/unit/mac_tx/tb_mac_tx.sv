@@ -1146,8 +1146,8 @@ module tb_mac_tx;
     // Ended count with back-to-back 64-byte preemptable frames
     // -------------------------------------------------------------------------
     // Each frame takes 67.2 ns on the line, about as long as one report, so
-    // the count must move by frames and not by edges of busy. Then the same
-    // with express frames cutting longer preemptable ones.
+    // the count must move by frames and not by edges of busy. Then longer
+    // frames cut by express frames and hold pulses.
     preempt_without_verify(0);
     begin
       int prior;
@@ -1173,8 +1173,19 @@ module tb_mac_tx;
           queue_frame(1, ($urandom_range(3) == 0) ? 60 : $urandom_range(1500, 300));
           if ($urandom_range(1) == 0) queue_frame(0, $urandom_range(200, 60));
         end
-        wait_drained();
+        fork
+          begin
+            while (expect_frames[0].size() + expect_frames[1].size() > 0) begin
+              wait_core($urandom_range(600, 100));
+              set_hold(1'b1);
+              wait_core($urandom_range(200, 20));
+              set_hold(1'b0);
+            end
+          end
+          wait_drained();
+        join
         ended_finish("report_ended", 60);
+        if (frames_cut == prior_cut) fail("report_ended: no preemptable frame was cut");
         if (frames_pmac != prior + 60) fail("report_ended: preemptable frames lost");
         $display("case report_ended: addFragSize %0d, 60 preemptable frames (%0d cut) with %0d express frames, ended count exact",
                  add, frames_cut - prior_cut, frames_express - prior_express);
