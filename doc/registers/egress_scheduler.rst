@@ -484,7 +484,7 @@ HOLD_ADVANCE is the time from ``sch_mac_hold`` to the last preemptable byte at
 the pins. Its reset value of 180 ns covers the two-stage synchronizer into
 the XGMII domain (19.2 ns at most), up to 123 bytes of a preemptable frame
 before its next permitted cut or its end, with the mCRC (about 102 ns), and
-the four cycles of the guard hold pipeline (8.9 ns). It holds for an
+the five cycles of the guard hold (11.1 ns, section 7.2). It holds for an
 addFragSize of 0. The guard hold adds the line time of the longer fragments
 itself (section 7.2), so a larger addFragSize needs no change of HOLD_ADVANCE
 for the guard hold. For the list hold it lengthens the shortest fragment to
@@ -555,10 +555,10 @@ is the shortest final fragment, ``64 x (1 + addFragSize) - 4`` bytes, plus
 the 80 byte times of report lag. A hold raised for the next frame can cut the
 oldest only within those last bytes.
 
-The rule is evaluated in four registered stages, each carrying the class
-and validity of its own frame. The guard hold in cycle ``n`` is the rule
-applied to the report and the FIFO of cycle ``n - 4`` and to the gates of
-cycle ``n - 1``. It changes only when the rule does and never pulses on data
+The report is registered at the input of the guard hold, and the rule is
+evaluated in four further registered stages, each carrying the class and
+validity of its own frame. The guard hold in cycle ``n`` is the rule applied
+to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It changes only when the rule does and never pulses on data
 of a frame that has ended.
 
 Preemption may change while frames are recorded or on the line. Recording
@@ -568,13 +568,13 @@ section 6.1 that is sent whole after preemption falls is therefore held
 until its whole remainder fits. ``mac_sch_preempt_active`` lags the port
 domain by up to three core cycles, so a frame that the MAC starts within
 that lag of a change is judged in the form it was not started with for up to
-seven cycles.
+eight cycles.
 
 The progress report is reset together with the joint reset of the
 preemptable transmit FIFO, which a port reset and a core reset both cause
 (Port MAC, section 5). ``mac_sch_pmac_flush`` is high while the core side of
 the report is in that reset. The FIFO is then emptied, no pick is recorded,
-no preemptable class is picked, and the guard hold falls four cycles later.
+no preemptable class is picked, and the guard hold falls five cycles later.
 A frame picked before the flush whose first word reaches the transmit FIFO
 after the joint reset is sent without an entry. Its end then removes a later
 entry, so the hold is judged on the wrong frame until the preemptable
@@ -827,7 +827,8 @@ Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 
 The bound checkers assert that no express frame is picked that cannot end
 before its gate closes, that no preemptable frame is picked while hold is
-high, that the guard hold equals the rule of section 7.2 four cycles late, that
+high, that the guard hold equals the rule of section 7.2 four cycles after its
+input register, that
 every preemptable pick finds room in its FIFO, that the gates are closed during a resynchronisation, and that
 the search and the sweep end in bounded time.
 

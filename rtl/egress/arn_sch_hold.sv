@@ -52,6 +52,15 @@ module arn_sch_hold
   localparam int NEXT_WINDOW = 140;
 
   typedef struct packed {
+    logic                active;
+    logic                busy;
+    frame_len_t          sent;
+    pmac_ended_t         ended;
+    logic [1:0]          frag_size;
+    logic                flush;
+  } report_t;
+
+  typedef struct packed {
     tclass_t             tclass;
     frame_len_t          length;
     logic [REMAIN_W-1:0] wire_bytes;                           // with overhead and guard band
@@ -60,6 +69,7 @@ module arn_sch_hold
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
+  report_t                      report_q;
   pmac_frame_t                  push_frame;
   pmac_frame_t                  frames_q [FRAMES];
   logic [PTR_W-1:0]             write_ptr_q;
@@ -102,6 +112,22 @@ module arn_sch_hold
   logic        [SLOTS-1:0]      fits;
 
   // ---------------------------------------------------------------------------
+  // MAC report, registered at the input
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      report_q <= '0;
+    end else begin
+      report_q <= '{active: mac_sch_preempt_active,
+                    busy: mac_sch_pmac_busy,
+                    sent: mac_sch_pmac_sent,
+                    ended: mac_sch_pmac_ended,
+                    frag_size: mac_sch_add_frag_size,
+                    flush: mac_sch_pmac_flush};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Preemptable frames in pick order
   // ---------------------------------------------------------------------------
   // Every preemptable pick is recorded, whatever the state of preemption,
@@ -113,12 +139,12 @@ module arn_sch_hold
 
   assign level      = write_ptr_q - read_ptr_q;
   assign push_ready = (level != PTR_W'(FRAMES));
-  assign push       = sel_hold_push && push_ready && !mac_sch_pmac_flush;
+  assign push       = sel_hold_push && push_ready && !report_q.flush;
 
   // Frames ended since the last report are retired in the cycle in which the
   // report arrives, so the oldest frame left always belongs to the busy and
   // sent values shown with it. Ends beyond the frames recorded are dropped.
-  assign ended_new  = mac_sch_pmac_ended - ended_seen_q;
+  assign ended_new  = report_q.ended - ended_seen_q;
   assign retire     = (PTR_W'(ended_new) > level) ? level : PTR_W'(ended_new);
   assign line_ptr   = read_ptr_q + retire;
   assign line_valid = (retire != level);
@@ -131,16 +157,16 @@ module arn_sch_hold
       write_ptr_q  <= '0;
       read_ptr_q   <= '0;
       ended_seen_q <= '0;
-    end else if (mac_sch_pmac_flush) begin
+    end else if (report_q.flush) begin
       write_ptr_q  <= '0;
       read_ptr_q   <= '0;
-      ended_seen_q <= mac_sch_pmac_ended;
+      ended_seen_q <= report_q.ended;
     end else begin
       if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       read_ptr_q   <= line_ptr;
-      ended_seen_q <= mac_sch_pmac_ended;
+      ended_seen_q <= report_q.ended;
     end
   end
 
@@ -166,22 +192,22 @@ module arn_sch_hold
   // The next frame can start before the end of the line frame is reported,
   // so it is judged as not started during the line frame's last bytes. The
   // hold can then cut the line frame only within those bytes.
-  assign frag_extra  = REMAIN_W'({mac_sch_add_frag_size, FRAG_STEP_W'(0)});
-  assign line_unsent = (mac_sch_pmac_sent < line_frame.length)
-                       ? REMAIN_W'(line_frame.length - mac_sch_pmac_sent) : '0;
+  assign frag_extra  = REMAIN_W'({report_q.frag_size, FRAG_STEP_W'(0)});
+  assign line_unsent = (report_q.sent < line_frame.length)
+                       ? REMAIN_W'(line_frame.length - report_q.sent) : '0;
   assign next_window = REMAIN_W'(NEXT_WINDOW) + (frag_extra >> 1);
-  assign near_end    = mac_sch_pmac_busy && (line_unsent < next_window);
+  assign near_end    = report_q.busy && (line_unsent < next_window);
 
   assign slot_frame[LINE] = line_frame;
   assign slot_valid[LINE] = line_valid;
-  assign slot_busy[LINE]  = mac_sch_pmac_busy;
+  assign slot_busy[LINE]  = report_q.busy;
   assign slot_frame[NEXT] = next_frame;
   assign slot_valid[NEXT] = next_valid && near_end;
   assign slot_busy[NEXT]  = 1'b0;
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
 
-    assign whole[k] = !slot_busy[k] && !mac_sch_preempt_active;
+    assign whole[k] = !slot_busy[k] && !report_q.active;
 
     always_comb begin
       if (whole[k]) begin
@@ -198,7 +224,7 @@ module arn_sch_hold
     // Remainder against the open time
     // -------------------------------------------------------------------------
     // Each stage carries the class, validity and advance of its own frame.
-    // The four stages are part of HOLD_ADVANCE.
+    // These four stages and the report register are part of HOLD_ADVANCE.
     assign product[k] = HOLD_W'(remain_q[k]) * HOLD_W'(regs_hold_byte_time);
     assign advance[k] = remain_whole_q[k] ? '0 : regs_hold_advance;
 
@@ -216,7 +242,7 @@ module arn_sch_hold
         need_class_q[k]    <= '0;
         need_q[k]          <= '0;
       end else begin
-        remain_valid_q[k]  <= slot_valid[k] && !mac_sch_pmac_flush;
+        remain_valid_q[k]  <= slot_valid[k] && !report_q.flush;
         remain_class_q[k]  <= slot_frame[k].tclass;
         remain_q[k]        <= remain[k];
         remain_whole_q[k]  <= whole[k];

@@ -1986,7 +1986,7 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   // Guard hold model: every preemptable pick in order, the frame of each
   // snapshot found from its ended count, and the remainder rule of the
-  // Egress Scheduler document (section 7.2) four cycles before the hold
+  // Egress Scheduler document (section 7.2) five cycles before the hold
   // register. The gate inputs are taken from the engine, whose outputs the
   // gate cases check against the list model.
   // ---------------------------------------------------------------------------
@@ -2007,10 +2007,10 @@ module tb_sched;
   int       hm_raised;
   int       hm_retired_max;
   int       hm_level_max;
-  bit       hm_valid_q  [2][3];
-  int       hm_class_q  [2][3];
-  longint   hm_need_q   [2][3];
-  bit       hm_judge_q  [3];
+  bit       hm_valid_q  [2][4];
+  int       hm_class_q  [2][4];
+  longint   hm_need_q   [2][4];
+  bit       hm_judge_q  [4];
   bit       hm_expect;
   bit       hm_expect_known;
 
@@ -2061,7 +2061,7 @@ module tb_sched;
       hm_valid_q[k][0] <= valid;
       hm_class_q[k][0] <= c;
       hm_need_q[k][0]  <= need;
-      for (int i = 2; i > 0; i--) begin
+      for (int i = 3; i > 0; i--) begin
         hm_valid_q[k][i] <= hm_valid_q[k][i-1];
         hm_class_q[k][i] <= hm_class_q[k][i-1];
         hm_need_q[k][i]  <= hm_need_q[k][i-1];
@@ -2069,17 +2069,17 @@ module tb_sched;
     end
 
     // expected hold register after this edge, from the gates now
-    hm_expect_known <= rst_n && hm_judge_q[2];
+    hm_expect_known <= rst_n && hm_judge_q[3];
     hm_expect       <= 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (hm_valid_q[k][2]
-          && !(dut.gate_open[hm_class_q[k][2]]
-               && (dut.gate_unlimited[hm_class_q[k][2]]
-                   || (hm_need_q[k][2] <= longint'(dut.gate_open_ns[hm_class_q[k][2]]))))) begin
+      if (hm_valid_q[k][3]
+          && !(dut.gate_open[hm_class_q[k][3]]
+               && (dut.gate_unlimited[hm_class_q[k][3]]
+                   || (hm_need_q[k][3] <= longint'(dut.gate_open_ns[hm_class_q[k][3]]))))) begin
         hm_expect <= 1'b1;
       end
     end
-    for (int i = 2; i > 0; i--) hm_judge_q[i] <= hm_judge_q[i-1];
+    for (int i = 3; i > 0; i--) hm_judge_q[i] <= hm_judge_q[i-1];
     hm_judge_q[0] <= judge && rst_n;
 
     if (hm_check && rst_n) begin
