@@ -5,6 +5,7 @@
 module arn_sch_gate
   import arn_pkg::*;
   import arn_sch_pkg::*;
+  import arn_sch_gate_pkg::*;
 (
   input  logic                              core_clk,
   input  logic                              core_rst_n,
@@ -55,35 +56,6 @@ module arn_sch_gate
     CTL_SEARCH
   } control_state_t;
 
-  typedef enum logic [3:0] {
-    PF_IDLE,
-    PF_END,
-    PF_END_CARRY,
-    PF_EXTEND,
-    PF_EXTEND_CARRY,
-    PF_DECIDE,
-    PF_WRAP,
-    PF_WRAP_CARRY,
-    PF_WAIT,
-    PF_READ,
-    PF_DATA,
-    PF_DATA_CARRY,
-    PF_CLOSE,
-    PF_KEYS
-  } prefetch_state_t;
-
-  // bound on one core period of the time base, 2.222 ns at reset
-  localparam int CYCLE_BOUND = 3;
-  localparam int STEP_W      = 8;
-
-  // close time of a class with the terms of its open time formed ahead
-  typedef struct packed {
-    sched_time_t        at;
-    logic [SEC_W-1:0]   sec_before;                            // seconds less one
-    logic signed [33:0] left_same;                             // ns less the spread
-    logic signed [33:0] left_next;                             // plus one second
-  } close_t;
-
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -100,23 +72,24 @@ module arn_sch_gate
   sched_time_t                        change_time_q;
   sched_time_t                        change_adj_q;
   logic        [31:0]                 change_errors_q;
+  logic                               change_load;
   logic                               restart;
   logic                               restart_q;
   logic                               restart_q2;
   time_part_t                         point_part_q;
   ns_t                                point_lead_q;
-  sched_time_t                        now_q;
   logic signed [33:0]                 second_less_spread_q;
   logic signed [33:0]                 spread_cycle_q;
   logic                               disable_all;
   logic                               replace;
   logic                               drop_prefetch;
+  logic                               flush;
+  logic                               search_end;
+  logic                               seed;
 
   // per bank schedule and list head
   schedule_t   [1:0]                  bank_sched_q;
-  class_mask_t [1:0]                  bank_head_gates_q;
-  class_mask_t [1:0]                  bank_head_to_end_q;
-  ns_t         [1:0][NUM_CLASSES-1:0] bank_head_follow_q;
+  list_head_t  [1:0]                  bank_head_q;
 
   // commit and search
   logic                               commit_start;
@@ -140,82 +113,39 @@ module arn_sch_gate
   logic                               search_done;
   sched_time_t                        search_result;
   sched_time_t                        search_result_adj;
-  time_part_t                         end_part_q;
-  time_part_t  [NUM_CLASSES-1:0]      wrap_part_q;
-  time_part_t  [NUM_CLASSES-1:0]      close_part_q;
-  time_part_t                         after_part_q;
-  time_part_t                         hold_part_q;
-  logic                               pf_read_q;
   logic                               search_moved;
 
-  // prefetch
-  prefetch_state_t                    pf_q;
-  sched_time_t                        pf_time_q;
-  entry_index_t                       pf_index_q;
-  logic                               pf_first_q;
-  logic                               pf_swap_q;
-  logic                               pf_bank_q;
-  logic                               next_bank;
-  sched_time_t                        nat_end_q;
-  sched_time_t                        ext_end_q;
-  sched_time_t                        cyc_end_q;
-  logic                               cyc_swap_q;
-  logic        [LENGTH_W-1:0]         cyc_length_q;
-  sched_time_t [NUM_CLASSES-1:0]      wrap_close_q;
-  class_mask_t                        wrap_unlimited_q;
-  logic                               wrap_fresh_q;
-  entry_state_t                       pf_state_q;
-  class_mask_t                        pf_to_end_q;
-  sched_time_t [NUM_CLASSES-1:0]      raw_close_q;
-  sched_time_t                        after_q;
-  sched_time_t                        hold_time_q;
-  logic                               pf_skip;
-  logic                               pf_more;
-  logic                               pf_swap_next;
-  logic                               pending_open;
-  logic                               swap_planned_q;
-
-  // next event
+  // cycle planner, entry prefetch and event queue
+  cycle_slot_t [1:0]                  cycle_slot;
+  logic        [1:0]                  cycle_valid;
+  logic                               cycle_cut;
+  logic                               cycle_idle;
+  logic                               swap_planned;
+  logic                               cycle_planning;
+  logic                               entry_release;
+  logic                               entry_release_slot;
+  logic                               entry_rd_en;
+  logic                               entry_rd_bank;
+  entry_index_t                       entry_rd_addr;
+  logic                               entry_valid;
+  gate_event_t                        entry_event;
+  logic                               queue_full;
   logic                               nx_valid_q;
   sched_time_t                        nx_time_q;
-  sched_time_t                        nx_hold_time_q;
-  entry_state_t                       nx_state_q;
-  close_t      [NUM_CLASSES-1:0]      nx_close_q;
-  class_mask_t                        nx_unlimited_q;
-  logic                               nx_swap_q;
-  logic                               nx_fill_q;
-  class_mask_t                        nx_clamp_q;
-  logic                               late_set;
-  logic                               late_q;
-  close_t                             late_close_q;
-  class_mask_t                        close_clamp_q;
-  open_ns_t                           open_late;
+  /* verilator lint_off UNUSEDSIGNAL */
+  gate_event_t                        nx_event;               // closes are taken with their terms
+  /* verilator lint_on UNUSEDSIGNAL */
+  close_t      [NUM_CLASSES-1:0]      nx_close;
+  class_mask_t                        nx_clamp;
   logic                               fire;
   logic                               hold_event;
-
-  // active entry
+  logic                               swap_fire;
   class_mask_t                        gate_q;
-  close_t      [NUM_CLASSES-1:0]      close_q;
-  class_mask_t                        unlimited_q;
-  open_ns_t    [NUM_CLASSES-1:0]      open_active;
-  open_ns_t    [NUM_CLASSES-1:0]      open_next;
-  class_mask_t                        unlimited_sel;
-  logic                               hold_list_q;
 
   // swap in the next few cycles
   time_part_t                         near_part_q;
   sched_time_t                        near_time_q;
   logic                               swap_near_q;
-
-  // opening lead
-  class_mask_t                        states;
-  class_mask_t                        states_q;
-  logic        [15:0]                 open_delay_q;
-  logic        [NS_W:0]               step_raw_q;
-  ns_t                                step_ns;
-  logic        [STEP_W-1:0]           step_q;
-  logic        [NUM_CLASSES-1:0][15:0] open_wait_q;
-  class_mask_t                        open_ready;
 
   // RAM ports
   logic                               admin_en;
@@ -299,7 +229,7 @@ module arn_sch_gate
   // RAM port owners
   // ---------------------------------------------------------------------------
   // The sweep owns the administrative list while the engine is busy, when
-  // register accesses to it are refused. The prefetch has the running bank
+  // register accesses to it are refused. The prefetch has the banks
   // first, and a register read of it waits for a free cycle.
   assign list_refuse = list_wait_q && !list_oper_q && (ctl_q != CTL_IDLE);
 
@@ -309,7 +239,7 @@ module arn_sch_gate
       if (!list_oper_q) begin
         list_issue = 1'b1;
       end else begin
-        list_issue = !(pf_read_q && (pf_bank_q == bank_q));
+        list_issue = !(entry_rd_en && (entry_rd_bank == bank_q));
       end
     end
   end
@@ -331,12 +261,12 @@ module arn_sch_gate
     for (int b = 0; b < 2; b++) begin
       bank_en[b]   = 1'b0;
       bank_we[b]   = 1'b0;
-      bank_addr[b] = pf_index_q;
+      bank_addr[b] = entry_rd_addr;
       if (commit_bank_wr_en && (b[0] == !bank_q)) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
         bank_addr[b] = commit_bank_wr_addr;
-      end else if (pf_read_q && (b[0] == pf_bank_q)) begin
+      end else if (entry_rd_en && (b[0] == entry_rd_bank)) begin
         bank_en[b]   = 1'b1;
       end else if (list_issue && list_oper_q && (b[0] == bank_q)) begin
         bank_en[b]   = 1'b1;
@@ -447,11 +377,12 @@ module arn_sch_gate
     end
   end
 
+
   // The loaded bank's schedule is searched for a commit and for a pending
   // change, the running one otherwise.
-  assign search_loaded     = pending_q || search_for_commit_q || (ctl_q == CTL_SWEEP);
-  assign search_base       = search_loaded ? bank_sched_q[!bank_q].base : bank_sched_q[bank_q].base;
-  assign search_cycle      = search_loaded ? bank_sched_q[!bank_q].cycle : bank_sched_q[bank_q].cycle;
+  assign search_loaded = pending_q || search_for_commit_q || (ctl_q == CTL_SWEEP);
+  assign search_base   = search_loaded ? bank_sched_q[!bank_q].base : bank_sched_q[bank_q].base;
+  assign search_cycle  = search_loaded ? bank_sched_q[!bank_q].cycle : bank_sched_q[bank_q].cycle;
 
   assign disable_all  = !regs_gate_config.enabled;
   assign commit_start = regs_gate_commit && (ctl_q == CTL_IDLE) && !disable_all;
@@ -459,10 +390,11 @@ module arn_sch_gate
   assign search_abort = disable_all;
 
   // A commit replaces a pending change. Before a list runs the first start
-  // may already be prefetched, and it is dropped. While a list runs the
+  // may already be prepared, and it is dropped. While a list runs the
   // registers refuse a replacement once the cycle of the change is prepared.
   assign replace       = commit_start && pending_q;
   assign drop_prefetch = replace && !running_q;
+  assign flush         = disable_all || restart || drop_prefetch;
 
   // The search after a step starts two cycles later, once the search point
   // has the new time. A step during the sweep is taken up by the search that
@@ -479,6 +411,13 @@ module arn_sch_gate
 
   assign search_start = !disable_all
                         && (((ctl_q == CTL_SWEEP) && commit_done) || restart_q2);
+  assign search_end   = (ctl_q == CTL_SEARCH) && search_done && !restart && !restart_q && !restart_q2;
+  assign change_load  = search_end && (search_for_commit_q || pending_q) && !disable_all;
+
+  // A list starts at the found time with entry 0. A commit while a list
+  // runs is planned into its cycles instead.
+  assign seed = search_end && !disable_all && cycle_idle
+                && !(search_for_commit_q && running_q && !resync_q);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -489,9 +428,7 @@ module arn_sch_gate
       change_adj_q        <= '0;
       change_errors_q     <= '0;
       bank_sched_q        <= '0;
-      bank_head_gates_q   <= '0;
-      bank_head_to_end_q  <= '0;
-      bank_head_follow_q  <= '0;
+      bank_head_q         <= '0;
     end else if (disable_all) begin
       ctl_q     <= CTL_IDLE;
       pending_q <= 1'b0;
@@ -499,8 +436,8 @@ module arn_sch_gate
       unique case (ctl_q)
         CTL_IDLE: begin
           if (commit_start) begin
-            ctl_q                  <= CTL_SWEEP;
-            pending_q              <= 1'b0;
+            ctl_q                 <= CTL_SWEEP;
+            pending_q             <= 1'b0;
             bank_sched_q[!bank_q] <= regs_gate_config.admin;
           end else if (restart) begin
             ctl_q <= CTL_SEARCH;
@@ -508,15 +445,20 @@ module arn_sch_gate
         end
         CTL_SWEEP: begin
           if (commit_done) begin
-            ctl_q                        <= CTL_SEARCH;
-            search_for_commit_q          <= 1'b1;
-            bank_head_gates_q[!bank_q]  <= commit_head_gates;
-            bank_head_to_end_q[!bank_q] <= commit_head_to_end;
-            bank_head_follow_q[!bank_q] <= commit_head_follow;
+            ctl_q               <= CTL_SEARCH;
+            search_for_commit_q <= 1'b1;
+            for (int c = 0; c < NUM_CLASSES; c++) begin
+              bank_head_q[!bank_q].gates[c]     <= commit_head_gates[c];
+              bank_head_q[!bank_q].follow[c]    <= commit_head_follow[c];
+              bank_head_q[!bank_q].unlimited[c] <= commit_head_gates[c]
+                                                   && (commit_head_to_end[c]
+                                                       || (commit_head_follow[c]
+                                                           >= bank_sched_q[!bank_q].cycle));
+            end
           end
         end
         CTL_SEARCH: begin
-          if (search_done && !restart && !restart_q && !restart_q2) begin
+          if (search_end) begin
             ctl_q               <= CTL_IDLE;
             search_for_commit_q <= 1'b0;
             if (search_for_commit_q || pending_q) begin
@@ -531,244 +473,9 @@ module arn_sch_gate
         end
         default: ctl_q <= CTL_IDLE;
       endcase
-      if (fire && nx_swap_q) begin
+      if (swap_fire) begin
         pending_q <= 1'b0;
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Prefetch of the next event
-  // ---------------------------------------------------------------------------
-  // A pending change counts until its swap is planned into a prepared cycle.
-  assign pending_open = pending_q && !swap_planned_q;
-  assign next_bank    = (pending_open && time_ge(ext_end_q, change_adj_q)) ? !pf_bank_q : pf_bank_q;
-  assign pf_skip   = time_ge(pf_time_q, cyc_end_q);
-  assign pf_more   = !pf_skip && ((LENGTH_W'(pf_index_q) + 1'b1) < cyc_length_q)
-                     && !time_ge(after_q, cyc_end_q);
-  // A change whose time falls in a cycle already prepared swaps at its end.
-  assign pf_swap_next = cyc_swap_q || (pending_open && time_ge(cyc_end_q, change_adj_q));
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      swap_planned_q <= 1'b0;
-    end else if (disable_all || restart || drop_prefetch || (fire && nx_swap_q)) begin
-      swap_planned_q <= 1'b0;
-    end else if (((pf_q == PF_IDLE) && (ctl_q == CTL_SEARCH) && search_done && !restart_q && !restart_q2
-                  && (search_for_commit_q || pending_q) && !(search_for_commit_q && running_q && !resync_q))
-                 || ((pf_q == PF_CLOSE) && !pf_more && pf_swap_next)) begin
-      swap_planned_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pf_q             <= PF_IDLE;
-      pf_time_q        <= '0;
-      pf_index_q       <= '0;
-      pf_first_q       <= 1'b0;
-      pf_swap_q        <= 1'b0;
-      pf_bank_q        <= 1'b0;
-      nat_end_q        <= '0;
-      ext_end_q        <= '0;
-      cyc_end_q        <= '0;
-      cyc_swap_q       <= 1'b0;
-      cyc_length_q     <= '0;
-      wrap_close_q     <= '0;
-      wrap_unlimited_q <= '0;
-      wrap_fresh_q     <= 1'b0;
-      pf_state_q       <= '0;
-      pf_to_end_q      <= '0;
-      raw_close_q      <= '0;
-      after_q          <= '0;
-      hold_time_q      <= '0;
-    end else if (disable_all || restart || drop_prefetch) begin
-      pf_q <= PF_IDLE;
-    end else begin
-      unique case (pf_q)
-        PF_IDLE: begin
-          // a list starts at the found time with entry 0
-          // A commit while a list runs waits for a cycle start instead.
-          if ((ctl_q == CTL_SEARCH) && search_done && !restart_q && !restart_q2
-              && !(search_for_commit_q && running_q && !resync_q)) begin
-            pf_q       <= PF_END;
-            pf_time_q  <= search_result_adj;
-            pf_index_q <= '0;
-            pf_first_q <= 1'b1;
-            pf_swap_q  <= search_for_commit_q || pending_q;
-            pf_bank_q  <= (search_for_commit_q || pending_q) ? !bank_q : bank_q;
-          end
-        end
-
-        // cycle end, extension and the change
-        PF_END: begin
-          end_part_q   <= time_add_start(pf_time_q, bank_sched_q[pf_bank_q].cycle);
-          cyc_length_q <= bank_sched_q[pf_bank_q].length;
-          pf_q         <= PF_END_CARRY;
-        end
-        PF_END_CARRY: begin
-          nat_end_q <= time_add_finish(end_part_q);
-          pf_q      <= PF_EXTEND;
-        end
-        PF_EXTEND: begin
-          end_part_q <= time_add_start(nat_end_q, bank_sched_q[pf_bank_q].extension);
-          pf_q       <= PF_EXTEND_CARRY;
-        end
-        PF_EXTEND_CARRY: begin
-          ext_end_q <= time_add_finish(end_part_q);
-          pf_q      <= PF_DECIDE;
-        end
-        PF_DECIDE: begin
-          if (next_bank != pf_bank_q) begin
-            cyc_end_q  <= time_ge(change_adj_q, pf_time_q) ? change_adj_q : pf_time_q;
-            cyc_swap_q <= 1'b1;
-          end else begin
-            cyc_end_q  <= nat_end_q;
-            cyc_swap_q <= 1'b0;
-          end
-          pf_q <= PF_WRAP;
-        end
-
-        // close of a class open to the end, from the head of the next list
-        PF_WRAP: begin
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            wrap_part_q[c] <= time_add_start(cyc_end_q,
-                                             bank_head_gates_q[cyc_swap_q ^ pf_bank_q][c]
-                                             ? bank_head_follow_q[cyc_swap_q ^ pf_bank_q][c] : '0);
-            wrap_unlimited_q[c] <= bank_head_gates_q[cyc_swap_q ^ pf_bank_q][c]
-                                   && (bank_head_to_end_q[cyc_swap_q ^ pf_bank_q][c]
-                                       || (bank_head_follow_q[cyc_swap_q ^ pf_bank_q][c]
-                                           >= bank_sched_q[cyc_swap_q ^ pf_bank_q].cycle));
-          end
-          pf_q <= PF_WRAP_CARRY;
-        end
-        PF_WRAP_CARRY: begin
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            wrap_close_q[c] <= time_add_finish(wrap_part_q[c]);
-          end
-          wrap_fresh_q <= 1'b1;
-          pf_q         <= PF_WAIT;
-        end
-
-        // A change pending beyond this cycle may truncate the next one and
-        // close a class there. Its time is taken as a close, which is safe
-        // whatever the new list does. The change that starts this cycle is
-        // already planned and does not count.
-        PF_WAIT: begin
-          wrap_fresh_q <= 1'b0;
-          if (wrap_fresh_q && pending_open && !cyc_swap_q) begin
-            for (int c = 0; c < NUM_CLASSES; c++) begin
-              if (wrap_unlimited_q[c] || time_ge(wrap_close_q[c], change_adj_q)) begin
-                wrap_close_q[c]     <= change_adj_q;
-                wrap_unlimited_q[c] <= 1'b0;
-              end
-            end
-          end
-          if (!nx_valid_q || fire) begin
-            pf_q <= PF_READ;
-          end
-        end
-        PF_READ: begin
-          pf_q <= PF_DATA;
-        end
-        PF_DATA: begin
-          pf_state_q  <= bank_rdata[pf_bank_q].entry.state;
-          pf_to_end_q <= bank_rdata[pf_bank_q].to_end;
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            close_part_q[c] <= time_add_start(pf_time_q, bank_rdata[pf_bank_q].follow[c]);
-          end
-          after_part_q <= time_add_start(pf_time_q, bank_rdata[pf_bank_q].entry.interval);
-          hold_part_q  <= time_sub_start(pf_time_q, NS_W'(regs_gate_config.hold_advance));
-          pf_q         <= PF_DATA_CARRY;
-        end
-        PF_DATA_CARRY: begin
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            raw_close_q[c] <= time_add_finish(close_part_q[c]);
-          end
-          after_q     <= time_add_finish(after_part_q);
-          hold_time_q <= time_sub_finish(hold_part_q);
-          pf_q        <= PF_CLOSE;
-        end
-        PF_CLOSE: begin
-          pf_q <= PF_KEYS;
-          if (pf_more) begin
-            pf_index_q <= pf_index_q + 1'b1;
-            pf_time_q  <= after_q;
-            pf_first_q <= 1'b0;
-          end else begin
-            pf_index_q <= '0;
-            pf_time_q  <= cyc_end_q;
-            pf_first_q <= 1'b1;
-            pf_swap_q  <= pf_swap_next;
-            pf_bank_q  <= pf_swap_next ? !pf_bank_q : pf_bank_q;
-          end
-        end
-        // The open-time terms of the event, then on to the next item. A cycle
-        // is prepared without waiting for the event to fire.
-        PF_KEYS: begin
-          pf_q <= (pf_first_q && (pf_index_q == '0)) ? PF_END : PF_WAIT;
-        end
-        default: pf_q <= PF_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pf_read_q <= 1'b0;
-    end else begin
-      pf_read_q <= !(disable_all || restart || drop_prefetch) && (pf_q == PF_WAIT) && (!nx_valid_q || fire);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Next event
-  // ---------------------------------------------------------------------------
-  assign fire       = nx_valid_q && time_ge(now, nx_time_q);
-  assign hold_event = nx_valid_q && time_ge(now, nx_hold_time_q)
-                      && ((nx_state_q.op == OP_HOLD) || (nx_state_q.op == OP_RELEASE));
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      nx_valid_q     <= 1'b0;
-      nx_time_q      <= '0;
-      nx_hold_time_q <= '0;
-      nx_state_q     <= '0;
-      nx_close_q     <= '0;
-      nx_unlimited_q <= '0;
-      nx_swap_q      <= 1'b0;
-      nx_fill_q      <= 1'b0;
-      nx_clamp_q     <= '0;
-    end else if (disable_all || restart || drop_prefetch) begin
-      nx_valid_q <= 1'b0;
-      nx_fill_q  <= 1'b0;
-    end else if ((pf_q == PF_CLOSE) && !pf_skip) begin
-      nx_fill_q      <= 1'b1;
-      nx_time_q      <= pf_time_q;
-      nx_hold_time_q <= hold_time_q;
-      nx_state_q     <= pf_state_q;
-      nx_swap_q      <= pf_first_q && pf_swap_q;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        nx_close_q[c].at <= raw_close_q[c];
-        nx_unlimited_q[c]  <= 1'b0;
-        if (pf_to_end_q[c] || time_ge(raw_close_q[c], cyc_end_q)) begin
-          nx_close_q[c].at <= wrap_close_q[c];
-          nx_unlimited_q[c]  <= wrap_unlimited_q[c];
-        end
-      end
-    end else if (nx_fill_q) begin
-      // terms of the open time, so that the per-cycle form has one subtract
-      nx_fill_q  <= 1'b0;
-      nx_valid_q <= 1'b1;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        nx_clamp_q[c]            <= late_q && !nx_swap_q
-                                    && !time_ge(late_close_q.at, nx_close_q[c].at);
-        nx_close_q[c].sec_before <= nx_close_q[c].at.sec - 1'b1;
-        nx_close_q[c].left_same  <= 34'(nx_close_q[c].at.ns) - spread_cycle_q;
-        nx_close_q[c].left_next  <= 34'(nx_close_q[c].at.ns) + second_less_spread_q;
-      end
-    end else if (fire) begin
-      nx_valid_q <= 1'b0;
     end
   end
 
@@ -783,58 +490,93 @@ module arn_sch_gate
   end
 
   // ---------------------------------------------------------------------------
-  // Late change
+  // Cycle planner
   // ---------------------------------------------------------------------------
-  // A change planned only when the last entry of its cycle is prefetched
-  // finds the close times of that cycle formed for the running list. Until
-  // the swap every close after the swap is then taken as the swap time
-  // itself, which is safe whatever the new list does.
-  assign late_set = (pf_q == PF_CLOSE) && !pf_more && pf_swap_next && !cyc_swap_q
-                    && !disable_all && !restart;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      late_q        <= 1'b0;
-      late_close_q  <= '0;
-      close_clamp_q <= '0;
-    end else begin
-      if (disable_all || restart || (fire && nx_swap_q)) begin
-        late_q <= 1'b0;
-      end else if (late_set) begin
-        late_q <= 1'b1;
-      end
-      if (late_set) begin
-        late_close_q.at <= cyc_end_q;
-      end else begin
-        late_close_q.sec_before <= late_close_q.at.sec - 1'b1;
-        late_close_q.left_same  <= 34'(late_close_q.at.ns) - spread_cycle_q;
-        late_close_q.left_next  <= 34'(late_close_q.at.ns) + second_less_spread_q;
-      end
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        close_clamp_q[c] <= fire ? nx_clamp_q[c]
-                            : late_q && !time_ge(late_close_q.at, close_q[c].at);
-      end
-    end
-  end
+  arn_sch_gate_cycle u_cycle (
+    .core_clk                 (core_clk),
+    .core_rst_n               (core_rst_n),
+    .gate_cycle_flush         (flush),
+    .gate_cycle_seed          (seed),
+    .gate_cycle_seed_start    (search_result_adj),
+    .gate_cycle_seed_bank     ((search_for_commit_q || pending_q) ? !bank_q : bank_q),
+    .gate_cycle_seed_swap     (search_for_commit_q || pending_q),
+    .gate_cycle_sched         (bank_sched_q),
+    .gate_cycle_pending       (pending_q),
+    .gate_cycle_change_load   (change_load),
+    .gate_cycle_change        (change_adj_q),
+    .gate_cycle_swap_fired    (swap_fire),
+    .tb_ptp_time              (tb_ptp_time),
+    .entry_cycle_release      (entry_release),
+    .entry_cycle_release_slot (entry_release_slot),
+    .cycle_entry_slot         (cycle_slot),
+    .cycle_entry_valid        (cycle_valid),
+    .cycle_entry_cut          (cycle_cut),
+    .cycle_gate_idle          (cycle_idle),
+    .cycle_gate_swap_planned  (swap_planned),
+    .cycle_gate_planning      (cycle_planning)
+  );
 
   // ---------------------------------------------------------------------------
-  // Active entry, list hold and resynchronisation
+  // Entry prefetch
+  // ---------------------------------------------------------------------------
+  arn_sch_gate_entry u_entry (
+    .core_clk                 (core_clk),
+    .core_rst_n               (core_rst_n),
+    .gate_entry_flush         (flush),
+    .gate_entry_heads         (bank_head_q),
+    .gate_entry_hold_advance  (regs_gate_config.hold_advance),
+    .tb_ptp_time              (tb_ptp_time),
+    .cycle_entry_slot         (cycle_slot),
+    .cycle_entry_valid        (cycle_valid),
+    .cycle_entry_cut          (cycle_cut),
+    .entry_cycle_release      (entry_release),
+    .entry_cycle_release_slot (entry_release_slot),
+    .entry_gate_rd_en         (entry_rd_en),
+    .entry_gate_rd_bank       (entry_rd_bank),
+    .entry_gate_rd_addr       (entry_rd_addr),
+    .gate_entry_rd_data       (bank_rdata),
+    .queue_entry_full         (queue_full),
+    .entry_queue_valid        (entry_valid),
+    .entry_queue_event        (entry_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Event queue
+  // ---------------------------------------------------------------------------
+  arn_sch_gate_queue u_queue (
+    .core_clk                      (core_clk),
+    .core_rst_n                    (core_rst_n),
+    .gate_queue_flush              (flush),
+    .gate_queue_pending            (pending_q),
+    .gate_queue_change             (change_adj_q),
+    .gate_queue_spread_cycle       (spread_cycle_q),
+    .gate_queue_second_less_spread (second_less_spread_q),
+    .tb_ptp_time                   (tb_ptp_time),
+    .entry_queue_valid             (entry_valid),
+    .entry_queue_event             (entry_event),
+    .queue_entry_full              (queue_full),
+    .queue_gate_valid              (nx_valid_q),
+    .queue_gate_event              (nx_event),
+    .queue_gate_close              (nx_close),
+    .queue_gate_clamp              (nx_clamp),
+    .queue_gate_fire               (fire),
+    .queue_gate_hold_event         (hold_event)
+  );
+
+  assign nx_time_q = nx_event.at;
+  assign swap_fire = fire && nx_event.swap;
+
+  // ---------------------------------------------------------------------------
+  // Running list and resynchronisation
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      running_q   <= 1'b0;
-      resync_q    <= 1'b0;
-      bank_q      <= 1'b0;
-      gate_q      <= '1;
-      close_q     <= '0;
-      unlimited_q <= '1;
-      hold_list_q <= 1'b0;
+      running_q <= 1'b0;
+      resync_q  <= 1'b0;
+      bank_q    <= 1'b0;
     end else if (disable_all) begin
-      running_q   <= 1'b0;
-      resync_q    <= 1'b0;
-      gate_q      <= regs_gate_config.admin_gate;
-      unlimited_q <= '1;
-      hold_list_q <= 1'b0;
+      running_q <= 1'b0;
+      resync_q  <= 1'b0;
     end else begin
       if (restart && running_q) begin
         resync_q <= 1'b1;
@@ -842,81 +584,45 @@ module arn_sch_gate
         resync_q <= 1'b0;
       end
       if (fire) begin
-        running_q   <= 1'b1;
-        gate_q      <= nx_state_q.gates;
-        close_q     <= nx_close_q;
-        unlimited_q <= nx_unlimited_q;
-        if (nx_swap_q) begin
-          bank_q <= !bank_q;
-        end
-      end else if (!running_q) begin
-        gate_q      <= regs_gate_config.admin_gate;
-        unlimited_q <= '1;
+        running_q <= 1'b1;
       end
-      if (hold_event) begin
-        hold_list_q <= (nx_state_q.op == OP_HOLD);
+      if (swap_fire) begin
+        bank_q <= !bank_q;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Open time left at the pins
+  // Gate states and open times
   // ---------------------------------------------------------------------------
-  // The open time is formed from the time of the cycle before, registered at
-  // the input, less CYCLE_BOUND for the cycle it lags. Both candidates are
-  // formed so that the late fire only steers a mux.
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now;
-    end
-  end
-
-  assign open_late = open_left(late_close_q, now_q);
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      open_active[c] = close_clamp_q[c] ? open_late : open_left(close_q[c], now_q);
-      open_next[c]   = nx_clamp_q[c] ? open_late : open_left(nx_close_q[c], now_q);
-    end
-  end
-
-  assign unlimited_sel = fire ? nx_unlimited_q : unlimited_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      gate_sel_open_ns   <= '0;
-      gate_sel_unlimited <= '1;
-    end else begin
-      gate_sel_open_ns   <= fire ? open_next : open_active;
-      gate_sel_unlimited <= (running_q || fire)
-                            ? (unlimited_sel & ~(fire ? nx_clamp_q : close_clamp_q)) : '1;
-    end
-  end
-
-  // The seconds are only compared, and one subtract of the time's
-  // nanoseconds remains.
-  function automatic open_ns_t open_left(close_t close, sched_time_t at);
-    logic               same;
-    logic               next;
-    logic               far;
-    logic signed [33:0] left_same;
-    logic signed [33:0] left_next;
-    logic signed [33:0] left;
-    same      = (close.at.sec == at.sec);
-    next      = (close.sec_before == at.sec);
-    far       = (close.at.sec > at.sec) && !same && !next;
-    left_same = close.left_same - 34'(at.ns);
-    left_next = close.left_next - 34'(at.ns);
-    left      = next ? left_next : left_same;
-    if (far) begin
-      return '1;
-    end else if ((same || next) && !left[33]) begin
-      return (left[32]) ? '1 : left[31:0];
-    end
-    return '0;
-  endfunction
+  arn_sch_gate_open u_open (
+    .core_clk                     (core_clk),
+    .core_rst_n                   (core_rst_n),
+    .gate_open_disable            (disable_all),
+    .gate_open_admin_gate         (regs_gate_config.admin_gate),
+    .gate_open_running            (running_q),
+    .gate_open_resync             (resync_q),
+    .gate_open_pending            (pending_q),
+    .gate_open_change             (change_adj_q),
+    .gate_open_min_latency        (regs_gate_config.min_latency),
+    .gate_open_lead               (regs_gate_config.open_lead),
+    .gate_open_spread_cycle       (spread_cycle_q),
+    .gate_open_second_less_spread (second_less_spread_q),
+    .tb_ptp_time                  (tb_ptp_time),
+    .queue_open_fire              (fire),
+    .queue_open_hold_event        (hold_event),
+    .queue_open_state             (nx_event.state),
+    .queue_open_unlimited         (nx_event.unlimited),
+    .queue_open_aware             (nx_event.aware || nx_event.swap),
+    .queue_open_close             (nx_close),
+    .queue_open_clamp             (nx_clamp),
+    .open_gate_states             (gate_q),
+    .gate_sel_open                (gate_sel_open),
+    .gate_sel_open_ns             (gate_sel_open_ns),
+    .gate_sel_unlimited           (gate_sel_unlimited),
+    .gate_hold_list               (gate_hold_list),
+    .gate_regs_states             (gate_regs_states)
+  );
 
   // ---------------------------------------------------------------------------
   // Swap ahead
@@ -931,72 +637,20 @@ module arn_sch_gate
     end else begin
       near_part_q <= time_add_start(now, NS_W'(16));
       near_time_q <= time_add_finish(near_part_q);
-      swap_near_q <= nx_valid_q && nx_swap_q && time_ge(near_time_q, nx_time_q);
+      swap_near_q <= nx_valid_q && nx_event.swap && time_ge(near_time_q, nx_time_q);
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Opening lead
-  // ---------------------------------------------------------------------------
-  // The list is evaluated MIN_LATENCY ahead, but a released fragment reaches
-  // the pins sooner than that. A class that opens is therefore shown to the
-  // selection and the hold only after MIN_LATENCY less OPEN_LEAD of PTP time
-  // has passed. A close is shown at once.
-  assign states   = resync_q ? '0 : gate_q;
-  assign step_ns = step_raw_q[NS_W] ? step_raw_q[NS_W-1:0] + NS_W'(NS_PER_SEC)
-                   : step_raw_q[NS_W-1:0];
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      open_delay_q <= '0;
-      step_raw_q   <= '0;
-      step_q       <= '0;
-    end else begin
-      open_delay_q <= (regs_gate_config.min_latency > regs_gate_config.open_lead)
-                      ? regs_gate_config.min_latency - regs_gate_config.open_lead : '0;
-      // A time step ends every wait, while the gates are closed for the
-      // resynchronisation anyway.
-      step_raw_q <= {1'b0, now.ns} - {1'b0, now_q.ns};
-      step_q     <= (step_ns[NS_W-1:STEP_W] != '0) ? '1 : step_ns[STEP_W-1:0];
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      states_q    <= '1;
-      open_wait_q <= '0;
-    end else begin
-      states_q <= states;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (states[c] && !states_q[c]) begin
-          open_wait_q[c] <= open_delay_q;
-        end else if (open_wait_q[c] != '0) begin
-          open_wait_q[c] <= (open_wait_q[c] > 16'(step_q)) ? open_wait_q[c] - 16'(step_q) : '0;
-        end
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_open_ready
-    assign open_ready[c] = states[c] && states_q[c] && (open_wait_q[c] == '0);
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign gate_sel_open           = open_ready;
-  assign gate_regs_states        = states;
-  assign gate_hold_list          = hold_list_q;
   assign gate_hold_resync        = resync_q;
   assign gate_regs_busy          = (ctl_q != CTL_IDLE) || commit_busy || search_busy;
   assign gate_regs_pending       = pending_q;
   // A running list's change can no longer be replaced once the cycle that
-  // ends at it is being prepared, nor while the list resynchronises. A
-  // commit waits out the cycles in which the change is being planned or
-  // taking place.
-  assign gate_regs_locked        = pending_q && ((running_q && (swap_planned_q || cyc_swap_q))
-                                                 || resync_q);
-  assign gate_regs_planning      = (pf_q == PF_DECIDE) || (pf_q == PF_CLOSE) || swap_near_q;
+  // ends at it is prepared, nor while the list resynchronises.
+  assign gate_regs_locked        = pending_q && ((running_q && swap_planned) || resync_q);
+  assign gate_regs_planning      = cycle_planning || swap_near_q;
   assign gate_regs_running       = running_q;
   assign gate_regs_change_time   = change_time_q;
   assign gate_regs_change_errors = change_errors_q;
