@@ -909,6 +909,7 @@ module tb_sched;
   localparam real    OPEN_SLACK  = 5.0 * (2.0 + real'(INC_FRAC) / 4294967296.0);
   localparam longint HOLD_ADV    = 180;
   localparam longint MARGIN_NS   = 1024;
+  localparam longint PLAN_LEAD_NS = 256;                       // cycles prepared ahead of the evaluation time
   localparam longint CYCLE_BOUND = 3;                          // ns, the period the open time lags
   localparam real    PERIOD_NS   = 2.0 + real'(INC_FRAC) / 4294967296.0;
   localparam int     LISTS       = 4;
@@ -942,6 +943,7 @@ module tb_sched;
     bit     next_swap;
     int     gates;
     longint last_event;
+    longint decided_until;                                     // cycles starting by then were prepared before the change
   } gate_model_t;
 
   gate_model_t gm;
@@ -956,9 +958,10 @@ module tb_sched;
   bit          prev2_step;
   int          gm_open_checks;
   bit          gm_open_on;                                     // check the open times too
-  bit          late_seen;                                      // the engine holds a late change
-  int          gm_late_checks;
-  int          late_age;
+  int          gm_late_checks;                                 // open times taken at the change
+  int          pending_age;                                    // cycles since ConfigPending rose
+  bit          pending_seen;
+  longint      pending_rise_int;                               // T when ConfigPending rose
   int          gm_open_skipped;
   real         prev_exact;
   bit          prev_step;
@@ -996,7 +999,12 @@ module tb_sched;
       m.started  = 1'b1;
       m.resync   = 1'b0;
       natural    = t + gm_cycle[m.oper];
-      if (m.pending && m.change <= natural + gm_ext[m.oper]) begin
+      if (m.pending && t <= m.decided_until) begin
+        // prepared before the change was pending: cut only if the change
+        // falls inside it
+        m.cyc_end  = (m.change <= natural) ? m.change : natural;
+        m.cyc_swap = (m.change <= natural);
+      end else if (m.pending && m.change <= natural + gm_ext[m.oper]) begin
         m.cyc_end  = (m.change > t) ? m.change : t;
         m.cyc_swap = 1'b1;
       end else begin
@@ -1015,7 +1023,7 @@ module tb_sched;
     end else begin
       m.next       = m.cyc_end;
       m.next_cycle = 1'b1;
-      m.next_swap  = m.cyc_swap || (m.pending && (m.change <= m.cyc_end));
+      m.next_swap  = m.cyc_swap;
     end
   endfunction
 
@@ -1094,35 +1102,34 @@ module tb_sched;
       // the time of the cycle before that.
       if (gm_open_on && cycle % 8 == 0 && !prev_step && !prev2_step && gm.started && !gm.resync) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (dut.gate_states[c] && !(dut.gate_unlimited[c] && !late_seen)) begin
+          if (dut.gate_states[c]) begin
             longint close;
             longint expected;
             close    = gm_close(gm, c, e);
             expected = close - (prev2_int + gm_latency) - CYCLE_BOUND - SPREAD_NS;
             if (expected < 0) expected = 0;
             if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
-            // after a late change the engine takes the swap as a close
-            if (late_age >= 4 && (dut.gate_unlimited[c] || longint'(dut.gate_open_ns[c]) > expected)) begin
-              $display("cycle %0d class %0d open %0d ns after a late change, schedule %0d ns", cycle, c,
-                       dut.gate_open_ns[c], expected);
-              fail("open time after a late change beyond the schedule");
-            end
-            if (late_age >= 4) begin
-              gm_late_checks++;
-            end else if (late_seen || (dut.u_gate.pending_q && !dut.u_gate.swap_planned_q)) begin
-              // A pending change not yet planned may turn out late, and the
-              // clamp takes effect within three cycles of finding it so.
+            if (pending_age < 4 || (dut.u_gate.gate_regs_pending && !gm.pending)) begin
+              // The clamp to a new change settles two cycles after it, and
+              // the model learns of the change once its time is read.
               gm_open_skipped++;
+            end else if (dut.gate_unlimited[c]) begin
+              if (expected < 64'hFFFF_FFFF) begin
+                $display("cycle %0d class %0d unlimited, schedule %0d ns (close %0d)", cycle, c, expected, close);
+                fail("open time unlimited before a close");
+              end
+              gm_open_checks++;
             end else if (longint'(dut.gate_open_ns[c]) != expected
                          && !(gm.pending && close > gm.change
                               && longint'(dut.gate_open_ns[c]) == open_at_change(prev2_int))) begin
-              // A class open to the end of a cycle may show the pending
-              // change as its close, which is earlier than the schedule's.
+              // A class open past a pending change may show the change as
+              // its close, which is earlier than the schedule's.
               $display("cycle %0d class %0d open %0d ns, schedule %0d ns (close %0d)", cycle, c,
                        dut.gate_open_ns[c], expected, close);
               fail("open time differs from the schedule");
             end else begin
               gm_open_checks++;
+              if (longint'(dut.gate_open_ns[c]) != expected) gm_late_checks++;
             end
           end
         end
@@ -1168,8 +1175,9 @@ module tb_sched;
     prev_exact <= now_ns();
     prev_step  <= tb_discontinuity;
     prev2_step <= prev_step;
-    late_seen  <= dut.u_gate.late_q || dut.u_gate.late_set;
-    late_age   <= (dut.u_gate.late_q || dut.u_gate.late_set) ? late_age + 1 : 0;
+    pending_seen <= dut.u_gate.gate_regs_pending;
+    pending_age  <= (dut.u_gate.gate_regs_pending && !pending_seen) ? 0 : pending_age + 1;
+    if (dut.u_gate.gate_regs_pending && !pending_seen) pending_rise_int <= prev_int;
   end
 
   // ---------------------------------------------------------------------------
@@ -1215,11 +1223,23 @@ module tb_sched;
     reg_access(1'b0, REG_CHANGE_SEC_LOW, '0, sec, e);
     reg_access(1'b0, REG_CHANGE_NS, '0, ns, e);
     change = longint'(sec) * 1000000000 + longint'(ns);
-    // the model learns of the change at the same cycle boundary as the engine
+    // The engine prepared the cycles that start up to PLAN_LEAD after the
+    // evaluation time of the commit's end without the change, and cuts the
+    // one that holds it.
     @(posedge clk);
-    gm.admin   = id;
-    gm.pending = 1'b1;
-    gm.change  = change;
+    gm.admin         = id;
+    gm.pending       = 1'b1;
+    gm.change        = change;
+    gm.decided_until = gm.started ? pending_rise_int + gm_latency + PLAN_LEAD_NS - 6 : 0;
+    if (gm.started && !gm.cyc_swap && gm.change <= gm.cyc_end) begin
+      gm.cyc_end  = gm.change;
+      gm.cyc_swap = 1'b1;
+      if (gm.next_cycle || gm.next >= gm.change) begin
+        gm.next       = gm.change;
+        gm.next_cycle = 1'b1;
+        gm.next_swap  = 1'b1;
+      end
+    end
     // before a list runs, a new change replaces the start of a pending one
     if (!gm.started) begin
       gm.waiting    = 1'b1;
