@@ -133,11 +133,18 @@ module arn_sch_gate
   logic                               nx_valid_q;
   sched_time_t                        nx_time_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  gate_event_t                        nx_event;               // closes are taken with their terms
+  gate_event_t [1:0]                  nx_pair;                // closes are taken with their terms
   /* verilator lint_on UNUSEDSIGNAL */
-  close_t      [NUM_CLASSES-1:0]      nx_close;
-  class_mask_t                        nx_clamp;
+  close_t      [1:0][NUM_CLASSES-1:0] nx_close;
+  class_mask_t [1:0]                  nx_clamp;
+  logic                               nx_swap;
+  class_mask_t                        fired_gates;
+  class_mask_t                        fired_unlimited;
+  close_t      [NUM_CLASSES-1:0]      active_close;
+  class_mask_t                        active_clamp;
+  class_mask_t                        active_unlimited;
   logic                               fire;
+  logic                               skip;
   logic                               hold_event;
   logic                               swap_fire;
   class_mask_t                        gate_q;
@@ -556,15 +563,22 @@ module arn_sch_gate
     .entry_queue_event             (entry_event),
     .queue_entry_full              (queue_full),
     .queue_gate_valid              (nx_valid_q),
-    .queue_gate_event              (nx_event),
+    .queue_gate_event              (nx_pair),
     .queue_gate_close              (nx_close),
     .queue_gate_clamp              (nx_clamp),
     .queue_gate_fire               (fire),
-    .queue_gate_hold_event         (hold_event)
+    .queue_gate_skip               (skip),
+    .queue_gate_hold_event         (hold_event),
+    .queue_gate_active_close       (active_close),
+    .queue_gate_active_clamp       (active_clamp),
+    .queue_gate_active_unlimited   (active_unlimited)
   );
 
-  assign nx_time_q = nx_event.at;
-  assign swap_fire = fire && nx_event.swap;
+  assign nx_time_q       = nx_pair[0].at;
+  assign nx_swap         = nx_pair[0].swap || nx_pair[1].swap;
+  assign swap_fire       = (fire && nx_pair[0].swap) || (skip && nx_pair[1].swap);
+  assign fired_gates     = skip ? nx_pair[1].state.gates : nx_pair[0].state.gates;
+  assign fired_unlimited = skip ? nx_pair[1].unlimited : nx_pair[0].unlimited;
 
   // ---------------------------------------------------------------------------
   // Running list and resynchronisation
@@ -610,12 +624,16 @@ module arn_sch_gate
     .gate_open_second_less_spread (second_less_spread_q),
     .tb_ptp_time                  (tb_ptp_time),
     .queue_open_fire              (fire),
+    .queue_open_skip              (skip),
     .queue_open_hold_event        (hold_event),
-    .queue_open_state             (nx_event.state),
-    .queue_open_unlimited         (nx_event.unlimited),
-    .queue_open_aware             (nx_event.aware || nx_event.swap),
+    .queue_open_hold_op           (nx_pair[0].state.op),
+    .queue_open_gates             (fired_gates),
+    .queue_open_unlimited         (fired_unlimited),
     .queue_open_close             (nx_close),
     .queue_open_clamp             (nx_clamp),
+    .queue_open_active_close      (active_close),
+    .queue_open_active_clamp      (active_clamp),
+    .queue_open_active_unlimited  (active_unlimited),
     .open_gate_states             (gate_q),
     .gate_sel_open                (gate_sel_open),
     .gate_sel_open_ns             (gate_sel_open_ns),
@@ -637,7 +655,7 @@ module arn_sch_gate
     end else begin
       near_part_q <= time_add_start(now, NS_W'(16));
       near_time_q <= time_add_finish(near_part_q);
-      swap_near_q <= nx_valid_q && nx_event.swap && time_ge(near_time_q, nx_time_q);
+      swap_near_q <= nx_valid_q && nx_swap && time_ge(near_time_q, nx_time_q);
     end
   end
 

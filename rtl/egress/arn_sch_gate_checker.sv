@@ -19,7 +19,13 @@ module arn_sch_gate_checker
   input logic         nx_valid_q,
   input sched_time_t  nx_time_q,
   input logic         search_busy,
-  input logic         commit_busy
+  input logic         commit_busy,
+  input logic         flush,
+  input logic         skip,
+  input logic         swap_fire,
+  input logic         entry_valid,
+  input sched_time_t  entry_time,
+  input logic         queue_full
 );
 
   localparam int SEARCH_CYCLES = 200;
@@ -70,6 +76,45 @@ module arn_sch_gate_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     nx_valid_q && last_valid_q |-> time_ge(nx_time_q, last_fire_q))
   else $error("prefetched event earlier than the one that fired before it");
+
+  // ---------------------------------------------------------------------------
+  // Event queue
+  // ---------------------------------------------------------------------------
+  a_skip_needs_fire :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    skip |-> fire)
+  else $error("second event fired without the first");
+
+  a_swap_needs_pending :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    swap_fire |-> pending_q)
+  else $error("banks swapped without a pending change");
+
+  a_full_holds_event :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    entry_valid && queue_full && !flush |=> entry_valid && $stable(entry_time))
+  else $error("prepared event lost at a full queue");
+
+  // Events enter the queue in time order between flushes.
+  sched_time_t last_push_q;
+  logic        push_valid_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_push_q  <= '0;
+      push_valid_q <= 1'b0;
+    end else if (flush) begin
+      push_valid_q <= 1'b0;
+    end else if (entry_valid && !queue_full) begin
+      last_push_q  <= entry_time;
+      push_valid_q <= 1'b1;
+    end
+  end
+
+  a_push_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    entry_valid && !queue_full && !flush && push_valid_q |-> time_ge(entry_time, last_push_q))
+  else $error("event queued ahead of an earlier one");
 
   // ---------------------------------------------------------------------------
   // Sequential engines end in bounded time

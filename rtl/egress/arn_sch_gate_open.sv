@@ -26,12 +26,16 @@ module arn_sch_gate_open
 
   // next event
   input  logic                              queue_open_fire,
+  input  logic                              queue_open_skip,
   input  logic                              queue_open_hold_event,
-  input  entry_state_t                      queue_open_state,
+  input  gate_op_t                          queue_open_hold_op,
+  input  class_mask_t                       queue_open_gates,
   input  class_mask_t                       queue_open_unlimited,
-  input  logic                              queue_open_aware,
-  input  close_t      [NUM_CLASSES-1:0]     queue_open_close,
-  input  class_mask_t                       queue_open_clamp,
+  input  close_t      [1:0][NUM_CLASSES-1:0] queue_open_close,
+  input  class_mask_t [1:0]                 queue_open_clamp,
+  input  close_t      [NUM_CLASSES-1:0]     queue_open_active_close,
+  input  class_mask_t                       queue_open_active_clamp,
+  input  class_mask_t                       queue_open_active_unlimited,
 
   output class_mask_t                       open_gate_states,
   output class_mask_t                       gate_sel_open,
@@ -48,17 +52,15 @@ module arn_sch_gate_open
   // ---------------------------------------------------------------------------
   sched_time_t                          now;
   sched_time_t                          now_q;
+  logic        [SEC_W-1:0]              now_sec_next_q;
 
   // active entry
   class_mask_t                          gate_q;
-  close_t      [NUM_CLASSES-1:0]        close_q;
-  class_mask_t                          unlimited_q;
-  logic                                 aware_q;
-  class_mask_t                          clamp_q;
   close_t                               change_close_q;
   open_ns_t                             open_change;
   open_ns_t    [NUM_CLASSES-1:0]        open_active;
-  open_ns_t    [NUM_CLASSES-1:0]        open_next;
+  open_ns_t    [1:0][NUM_CLASSES-1:0]   open_next;
+  class_mask_t                          clamp_fired;
   class_mask_t                          unlimited_sel;
   class_mask_t                          clamp_sel;
   logic                                 hold_list_q;
@@ -78,53 +80,40 @@ module arn_sch_gate_open
   // ---------------------------------------------------------------------------
   // Active entry and list hold
   // ---------------------------------------------------------------------------
+  assign clamp_fired = queue_open_skip ? queue_open_clamp[1] : queue_open_clamp[0];
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       gate_q      <= '1;
-      close_q     <= '0;
-      unlimited_q <= '1;
-      aware_q     <= 1'b0;
       hold_list_q <= 1'b0;
     end else if (gate_open_disable) begin
       gate_q      <= gate_open_admin_gate;
-      unlimited_q <= '1;
       hold_list_q <= 1'b0;
     end else begin
       if (queue_open_fire) begin
-        gate_q      <= queue_open_state.gates;
-        close_q     <= queue_open_close;
-        unlimited_q <= queue_open_unlimited;
-        aware_q     <= queue_open_aware;
+        gate_q <= queue_open_gates;
       end else if (!gate_open_running) begin
-        gate_q      <= gate_open_admin_gate;
-        unlimited_q <= '1;
+        gate_q <= gate_open_admin_gate;
       end
       if (queue_open_hold_event) begin
-        hold_list_q <= (queue_open_state.op == OP_HOLD);
+        hold_list_q <= (queue_open_hold_op == OP_HOLD);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Clamp to a pending change
+  // Change as a close
   // ---------------------------------------------------------------------------
   // An entry prepared before the change was planned takes the change as its
   // close when its own close lies at or after it, which is never later
-  // than the schedule's close.
+  // than the schedule's close. The queue forms the clamp of every event.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      clamp_q        <= '0;
       change_close_q <= '0;
     end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        clamp_q[c] <= queue_open_fire ? queue_open_clamp[c]
-                      : gate_open_pending && !aware_q
-                        && (unlimited_q[c] || time_ge(close_q[c].at, gate_open_change));
-      end
-      change_close_q.at         <= gate_open_change;
-      change_close_q.sec_before <= gate_open_change.sec - 1'b1;
-      change_close_q.left_same  <= 34'(gate_open_change.ns) - gate_open_spread_cycle;
-      change_close_q.left_next  <= 34'(gate_open_change.ns) + gate_open_second_less_spread;
+      change_close_q.at        <= gate_open_change;
+      change_close_q.left_same <= 34'(gate_open_change.ns) - gate_open_spread_cycle;
+      change_close_q.left_next <= 34'(gate_open_change.ns) + gate_open_second_less_spread;
     end
   end
 
@@ -136,37 +125,54 @@ module arn_sch_gate_open
   // formed so that the late fire only steers a mux.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      now_q <= '0;
+      now_q          <= '0;
+      now_sec_next_q <= '0;
     end else begin
-      now_q <= now;
+      now_q          <= now;
+      now_sec_next_q <= now.sec + 1'b1;
     end
   end
 
-  assign open_change = open_left(change_close_q, now_q);
+  assign open_change = open_left(change_close_q, now_q, now_sec_next_q);
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      open_active[c] = clamp_q[c] ? open_change : open_left(close_q[c], now_q);
-      open_next[c]   = queue_open_clamp[c] ? open_change : open_left(queue_open_close[c], now_q);
+      open_active[c] = queue_open_active_clamp[c] ? open_change
+                       : open_left(queue_open_active_close[c], now_q, now_sec_next_q);
+      for (int p = 0; p < 2; p++) begin
+        open_next[p][c] = queue_open_clamp[p][c] ? open_change : open_left(queue_open_close[p][c], now_q, now_sec_next_q);
+      end
     end
   end
 
-  assign unlimited_sel = queue_open_fire ? queue_open_unlimited : unlimited_q;
-  assign clamp_sel     = queue_open_fire ? queue_open_clamp : clamp_q;
+  assign unlimited_sel = queue_open_fire ? queue_open_unlimited : queue_open_active_unlimited;
+  assign clamp_sel     = queue_open_fire ? clamp_fired : queue_open_active_clamp;
 
+  // Before a list runs, the gates follow ADMIN_GATE and a pending first
+  // list may close any class at its start.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       gate_sel_open_ns   <= '0;
       gate_sel_unlimited <= '1;
     end else begin
-      gate_sel_open_ns   <= queue_open_fire ? open_next : open_active;
-      gate_sel_unlimited <= (gate_open_running || queue_open_fire) ? (unlimited_sel & ~clamp_sel) : '1;
+      if (queue_open_fire) begin
+        gate_sel_open_ns <= queue_open_skip ? open_next[1] : open_next[0];
+      end else if (gate_open_running) begin
+        gate_sel_open_ns <= open_active;
+      end else begin
+        gate_sel_open_ns <= {NUM_CLASSES{open_change}};
+      end
+      if (gate_open_running || queue_open_fire) begin
+        gate_sel_unlimited <= unlimited_sel & ~clamp_sel;
+      end else begin
+        gate_sel_unlimited <= gate_open_pending ? '0 : '1;
+      end
     end
   end
 
   // The seconds are only compared, and one subtract of the time's
   // nanoseconds remains.
-  function automatic open_ns_t open_left(close_t close, sched_time_t at);
+  function automatic open_ns_t open_left(close_t close, sched_time_t at, logic [SEC_W-1:0] at_sec_next);
     logic               same;
     logic               next;
     logic               far;
@@ -174,7 +180,7 @@ module arn_sch_gate_open
     logic signed [33:0] left_next;
     logic signed [33:0] left;
     same      = (close.at.sec == at.sec);
-    next      = (close.sec_before == at.sec);
+    next      = (close.at.sec == at_sec_next);
     far       = (close.at.sec > at.sec) && !same && !next;
     left_same = close.left_same - 34'(at.ns);
     left_next = close.left_next - 34'(at.ns);

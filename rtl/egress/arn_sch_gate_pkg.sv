@@ -12,7 +12,7 @@ package arn_sch_gate_pkg;
   // ---------------------------------------------------------------------------
   localparam int OFF_W       = 34;                             // signed offset from a cycle start, ns
   localparam int PLAN_LEAD   = 256;                            // ns of events prepared ahead
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 3;
   localparam int READ_DEPTH  = 2;
   localparam int SEQ_W       = 2;
   localparam int CYCLE_BOUND = 3;                              // ns, bound on one core period
@@ -54,7 +54,6 @@ package arn_sch_gate_pkg;
   // close time of a class with the terms of its open time formed ahead
   typedef struct packed {
     sched_time_t        at;
-    logic [SEC_W-1:0]   sec_before;                            // seconds less one
     logic signed [33:0] left_same;                             // ns less the spread
     logic signed [33:0] left_next;                             // plus one second
   } close_t;

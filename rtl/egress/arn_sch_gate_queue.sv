@@ -7,120 +7,143 @@ module arn_sch_gate_queue
   import arn_sch_pkg::*;
   import arn_sch_gate_pkg::*;
 (
-  input  logic                              core_clk,
-  input  logic                              core_rst_n,
+  input  logic                               core_clk,
+  input  logic                               core_rst_n,
 
-  input  logic                              gate_queue_flush,
-  input  logic                              gate_queue_pending,
-  input  sched_time_t                       gate_queue_change,
-  input  logic signed [33:0]                gate_queue_spread_cycle,
-  input  logic signed [33:0]                gate_queue_second_less_spread,
+  input  logic                               gate_queue_flush,
+  input  logic                               gate_queue_pending,
+  input  sched_time_t                        gate_queue_change,
+  input  logic signed [33:0]                 gate_queue_spread_cycle,
+  input  logic signed [33:0]                 gate_queue_second_less_spread,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  ptp_time_t                         tb_ptp_time,
+  input  ptp_time_t                          tb_ptp_time,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic                              entry_queue_valid,
-  input  gate_event_t                       entry_queue_event,
-  output logic                              queue_entry_full,
+  input  logic                               entry_queue_valid,
+  input  gate_event_t                        entry_queue_event,
+  output logic                               queue_entry_full,
 
-  // next event
-  output logic                              queue_gate_valid,
-  output gate_event_t                       queue_gate_event,
-  output close_t      [NUM_CLASSES-1:0]     queue_gate_close,
-  output class_mask_t                       queue_gate_clamp,
-  output logic                              queue_gate_fire,
-  output logic                              queue_gate_hold_event
+  // next two events
+  output logic                               queue_gate_valid,
+  output gate_event_t [1:0]                  queue_gate_event,
+  output close_t      [1:0][NUM_CLASSES-1:0] queue_gate_close,
+  output class_mask_t [1:0]                  queue_gate_clamp,
+  output logic                               queue_gate_fire,
+  output logic                               queue_gate_skip,
+  output logic                               queue_gate_hold_event,
+
+  // event that fired last
+  output close_t      [NUM_CLASSES-1:0]      queue_gate_active_close,
+  output class_mask_t                        queue_gate_active_clamp,
+  output class_mask_t                        queue_gate_active_unlimited
 );
 
+  // The ring keeps the event that fired last next to the prepared ones.
+  localparam int RING    = QUEUE_DEPTH + 1;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int PTR_W   = $clog2(RING);
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  sched_time_t                          now;
-  gate_event_t [QUEUE_DEPTH-1:0]        event_q;
-  logic        [COUNT_W-1:0]            count_q;
-  logic        [COUNT_W-1:0]            kept;
-  logic                                 push;
-  logic                                 pop;
-  gate_event_t [QUEUE_DEPTH-1:0]        event_next;
-  logic        [COUNT_W-1:0]            count_next;
-  logic                                 pending_next;
-  close_t      [NUM_CLASSES-1:0]        close_q;
-  class_mask_t                          clamp_q;
+  sched_time_t                                 now;
+  gate_event_t [RING-1:0]                      event_q;
+  close_t      [RING-1:0][NUM_CLASSES-1:0]     close_q;
+  class_mask_t [RING-1:0]                      clamp_q;
+  logic        [PTR_W-1:0]                     active_q;
+  logic        [COUNT_W-1:0]                   count_q;
+  logic        [PTR_W-1:0]                     read_q;
+  logic        [PTR_W-1:0]                     write_q;
+  logic        [PTR_W-1:0]                     second;
+  logic                                        push;
+  logic                                        fire_second;
+  logic        [1:0]                           pop;
+  logic                                        pending_next;
 
   assign now = '{sec: tb_ptp_time.sec, ns: tb_ptp_time.ns};
 
   // ---------------------------------------------------------------------------
-  // Shift queue, head at position 0
+  // Ring of events
   // ---------------------------------------------------------------------------
+  // Entries stay where they are written, so the time comparison only moves
+  // pointers, and the event that fired is read where it stands. The
+  // open-time terms are formed as an event is written.
   assign queue_entry_full = (count_q == COUNT_W'(QUEUE_DEPTH));
   assign push             = entry_queue_valid && !queue_entry_full;
-  assign pop              = queue_gate_fire;
-  assign kept             = count_q - COUNT_W'(pop);
-  assign count_next       = kept + COUNT_W'(push);
-
-  always_comb begin
-    for (int p = 0; p < QUEUE_DEPTH; p++) begin
-      event_next[p] = event_q[p];
-      if (pop && (p + 1 < QUEUE_DEPTH)) begin
-        event_next[p] = event_q[p+1];
-      end
-      if (push && (COUNT_W'(p) == kept)) begin
-        event_next[p] = entry_queue_event;
-      end
-    end
-  end
+  assign second           = read_q + 1'b1;
+  assign pop              = {1'b0, queue_gate_fire} + {1'b0, fire_second};
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       event_q <= '0;
-      count_q <= '0;
+      close_q <= '0;
+      count_q  <= '0;
+      read_q   <= '0;
+      write_q  <= '0;
+      active_q <= '0;
     end else if (gate_queue_flush) begin
       count_q <= '0;
+      read_q  <= '0;
+      write_q <= '0;
     end else begin
-      if (push || pop) begin
-        event_q <= event_next;
+      if (queue_gate_fire) begin
+        active_q <= fire_second ? second : read_q;
       end
-      count_q <= count_next;
+      if (push) begin
+        event_q[write_q] <= entry_queue_event;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          close_q[write_q][c].at        <= entry_queue_event.close[c];
+          close_q[write_q][c].left_same <= 34'(entry_queue_event.close[c].ns) - gate_queue_spread_cycle;
+          close_q[write_q][c].left_next <= 34'(entry_queue_event.close[c].ns) + gate_queue_second_less_spread;
+        end
+        write_q <= write_q + 1'b1;
+      end
+      read_q  <= read_q + PTR_W'(pop);
+      count_q <= count_q + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Head terms
+  // Clamp to a pending change
   // ---------------------------------------------------------------------------
-  // The open-time terms and the clamp to a pending change are formed as an
-  // event enters the head, and again every cycle while it waits there, so
+  // Formed for every entry in every cycle, the one that fired included, so
   // that an event can fire in the cycle after the one before it.
-  assign pending_next = gate_queue_pending && !(pop && event_q[0].swap);
+  assign pending_next = gate_queue_pending
+                        && !(queue_gate_fire && event_q[read_q].swap)
+                        && !(fire_second && event_q[second].swap);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      close_q <= '0;
       clamp_q <= '0;
     end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        close_q[c].at         <= event_next[0].close[c];
-        close_q[c].sec_before <= event_next[0].close[c].sec - 1'b1;
-        close_q[c].left_same  <= 34'(event_next[0].close[c].ns) - gate_queue_spread_cycle;
-        close_q[c].left_next  <= 34'(event_next[0].close[c].ns) + gate_queue_second_less_spread;
-        clamp_q[c]            <= pending_next && !event_next[0].aware && !event_next[0].swap
-                                 && (event_next[0].unlimited[c]
-                                     || time_ge(event_next[0].close[c], gate_queue_change));
+      for (int p = 0; p < RING; p++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          clamp_q[p][c] <= pending_next && !event_q[p].aware && !event_q[p].swap
+                           && (event_q[p].unlimited[c] || time_ge(close_q[p][c].at, gate_queue_change));
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs
+  // Firing
   // ---------------------------------------------------------------------------
+  // An event due in the same cycle as the one before it replaces it, which
+  // never shows. This happens where a change cuts an entry to less than one
+  // core period.
   assign queue_gate_valid      = (count_q != '0);
-  assign queue_gate_event      = event_q[0];
-  assign queue_gate_close      = close_q;
-  assign queue_gate_clamp      = clamp_q;
-  assign queue_gate_fire       = queue_gate_valid && time_ge(now, event_q[0].at);
-  assign queue_gate_hold_event = queue_gate_valid && time_ge(now, event_q[0].hold_at)
-                                 && ((event_q[0].state.op == OP_HOLD)
-                                     || (event_q[0].state.op == OP_RELEASE));
+  assign queue_gate_fire       = queue_gate_valid && time_ge(now, event_q[read_q].at);
+  assign fire_second           = queue_gate_fire && (count_q >= COUNT_W'(2))
+                                 && time_ge(now, event_q[second].at);
+  assign queue_gate_skip       = fire_second;
+  assign queue_gate_event      = {event_q[second], event_q[read_q]};
+  assign queue_gate_close      = {close_q[second], close_q[read_q]};
+  assign queue_gate_clamp      = {clamp_q[second], clamp_q[read_q]};
+  assign queue_gate_active_close     = close_q[active_q];
+  assign queue_gate_active_clamp     = clamp_q[active_q];
+  assign queue_gate_active_unlimited = event_q[active_q].unlimited;
+  assign queue_gate_hold_event = queue_gate_valid && time_ge(now, event_q[read_q].hold_at)
+                                 && ((event_q[read_q].state.op == OP_HOLD)
+                                     || (event_q[read_q].state.op == OP_RELEASE));
 
 endmodule
