@@ -44,7 +44,13 @@ bind arn_sch_gate arn_sch_gate_checker u_gate_checker (
   .nx_valid_q    (nx_valid_q),
   .nx_time_q     (nx_time_q),
   .search_busy   (search_busy),
-  .commit_busy   (commit_busy)
+  .commit_busy   (commit_busy),
+  .flush         (flush),
+  .skip          (skip),
+  .swap_fire     (swap_fire),
+  .entry_valid   (entry_valid),
+  .entry_time    (entry_event.at),
+  .queue_full    (queue_full)
 );
 
 bind arn_sch_hold arn_sch_hold_checker u_hold_checker (
