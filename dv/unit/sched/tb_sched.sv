@@ -935,6 +935,7 @@ module tb_sched;
     int     oper;
     int     admin;
     longint change;
+    longint cyc_start;
     longint cyc_end;
     bit     cyc_swap;
     int     idx;
@@ -996,8 +997,9 @@ module tb_sched;
         m.oper    = m.admin;
         m.pending = 1'b0;
       end
-      m.started  = 1'b1;
-      m.resync   = 1'b0;
+      m.started   = 1'b1;
+      m.resync    = 1'b0;
+      m.cyc_start = t;
       natural    = t + gm_cycle[m.oper];
       if (m.pending && t <= m.decided_until) begin
         // prepared before the change was pending: cut only if the change
@@ -1075,12 +1077,15 @@ module tb_sched;
         gm.next_swap  = gm.pending;
         if (gm.pending) gm.change = gm.next;
       end else begin
+        // An opening counts only if the class was closed before the events
+        // of this cycle, since an interval of 0 never takes effect.
         while (gm.waiting && gm.next <= e) begin
           int gates_step;
           gates_step = gm_gates_now(gm);
           gm_step(gm);
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (((gm_gates_now(gm) >> c) & 1) == 1 && ((gates_step >> c) & 1) == 0) begin
+            if (((gm_gates_now(gm) >> c) & 1) == 1 && ((gates_step >> c) & 1) == 0
+                && ((gates_before >> c) & 1) == 0) begin
               gm_open_at[c]    = gm.last_event;
               gm_open_known[c] = 1'b1;
             end
@@ -1100,7 +1105,7 @@ module tb_sched;
       end
       // The open time the engine shows now was formed in the cycle before from
       // the time of the cycle before that.
-      if (gm_open_on && cycle % 8 == 0 && !prev_step && !prev2_step && gm.started && !gm.resync) begin
+      if (gm_open_on && cycle % 8 == 0 && !prev_step && !prev2_step && !gm.resync) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (dut.gate_states[c]) begin
             longint close;
@@ -1578,6 +1583,254 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Gate control: short entries, late changes and the prefetch queue
+  // ---------------------------------------------------------------------------
+  task automatic gate_stats_clear();
+    gm_worst        = 0.0;
+    gm_transitions  = 0;
+    gm_open_checks  = 0;
+    gm_open_skipped = 0;
+    gm_late_checks  = 0;
+  endtask
+
+  function automatic void gate_stats_show(string name);
+    $display("case %s: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times checked, %0d at a pending change, %0d skipped",
+             name, gm_transitions, gm_worst, PERIOD_NS, gm_open_checks, gm_late_checks, gm_open_skipped);
+  endfunction
+
+  // Intervals of 1, 2, 3 and 5 core cycles (3, 5, 7 and 12 ns) with random
+  // gates, mixed with long entries
+  function automatic void short_list(int id, int entries, int long_share);
+    longint sum = 0;
+    longint shorts [4] = '{3, 5, 7, 12};
+    gm_list[id].delete();
+    for (int k = 0; k < entries; k++) begin
+      gate_entry_t g;
+      g.gates = $urandom_range(255);
+      g.op    = 0;
+      if ($urandom_range(99) < long_share) g.interval = longint'($urandom_range(400, 150));
+      else g.interval = shorts[$urandom_range(3)];
+      sum += g.interval;
+      gm_list[id].push_back(g);
+    end
+    gm_cycle[id] = sum;
+    gm_ext[id]   = 0;
+  endfunction
+
+  // Entries of one to five core cycles, first among long ones, then all
+  // short across a change, and time steps while the queue runs ahead.
+  task automatic case_gate_short_entries();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    short_list(0, 24, 30);
+    gm_base[0] = now_int() + 8000;
+    commit_list(0, change);
+    if (change != gm_base[0]) fail("short entries: change time is not the base time");
+    idle(30000);
+    if (!gm.started) fail("short entries: list did not start");
+
+    short_list(1, 12, 0);
+    gm_cycle[1] += 5;
+    gm_base[1]   = next_start(gm_base[0], gm_cycle[0], now_int() + 20000) + 2;
+    commit_list(1, change);
+    idle(30000);
+    if (gm.pending || gm.oper != 1) fail("short entries: change to the short list not applied");
+
+    step_time(now_int() + 3_000_000);
+    idle(10000);
+    step_time(now_int() - 77_777);
+    idle(10000);
+    if (gm_transitions < 10000) fail($sformatf("short entries: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate short entries");
+    gates_off();
+  endtask
+
+  // One entry with cycle times of 12 and 13 ns, two entries in a 12 ns
+  // cycle, and entries cut by a 20 ns cycle.
+  task automatic case_gate_one_entry();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    gm_list[0].delete();
+    gm_list[0].push_back('{gates: 'h0F, op: 0, interval: 12});
+    gm_cycle[0] = 12;
+    gm_ext[0]   = 0;
+    gm_base[0]  = now_int() + 5000;
+    commit_list(0, change);
+    idle(4000);
+    if (dut.gate_states != 8'h0F) fail("one entry: wrong gates");
+
+    gm_list[1].delete();
+    gm_list[1].push_back('{gates: 'hF0, op: 0, interval: 13});
+    gm_cycle[1] = 13;
+    gm_ext[1]   = 0;
+    gm_base[1]  = now_int() + 5003;
+    commit_list(1, change);
+    idle(4000);
+    if (gm.oper != 1 || dut.gate_states != 8'hF0) fail("one entry: change not applied");
+
+    gm_list[2].delete();
+    gm_list[2].push_back('{gates: 'h55, op: 0, interval: 3});
+    gm_list[2].push_back('{gates: 'hAA, op: 0, interval: 9});
+    gm_cycle[2] = 12;
+    gm_ext[2]   = 0;
+    gm_base[2]  = now_int() + 5001;
+    commit_list(2, change);
+    idle(8000);
+    if (gm.oper != 2) fail("one entry: two-entry list not applied");
+
+    gm_list[3].delete();
+    for (int k = 0; k < 5; k++) gm_list[3].push_back('{gates: 1 << k, op: 0, interval: 5});
+    gm_cycle[3] = 20;
+    gm_ext[3]   = 0;
+    gm_base[3]  = now_int() + 5000;
+    commit_list(3, change);
+    idle(8000);
+    if (gm.oper != 3) fail("one entry: cut list not applied");
+    if (gm_transitions < 4000) fail($sformatf("one entry: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate one entry");
+    gates_off();
+  endtask
+
+  // Intervals of 0 first, in the middle and last. A last entry of 0 holds
+  // its states to the end of the cycle.
+  task automatic case_gate_zero_intervals();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+    gm_list[0].delete();
+    gm_list[0].push_back('{gates: 'h01, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h03, op: 0, interval: 100});
+    gm_list[0].push_back('{gates: 'h80, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h0C, op: 0, interval: 7});
+    gm_list[0].push_back('{gates: 'h40, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h30, op: 0, interval: 200});
+    gm_list[0].push_back('{gates: 'hC1, op: 0, interval: 0});
+    gm_cycle[0] = 450;
+    gm_ext[0]   = 0;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    idle(20000);
+    if (gm_transitions < 300) fail($sformatf("zero intervals: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate zero intervals");
+    gates_off();
+  endtask
+
+  // A change committed while the cycle that holds it runs: a base time
+  // ahead inside the cycle, and one in the past moved into it.
+  task automatic case_gate_late_change();
+    longint      change;
+    longint      start;
+    logic [31:0] errors;
+    logic        e;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    random_list(0, 5, 500, 900);
+    gm_cycle[0] = 5000;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    while (now_int() < gm_base[0] + 3 * gm_cycle[0]) idle(10);
+
+    // base time ahead, 3,517 ns into the running cycle
+    random_list(1, 4, 300, 800);
+    while (!(gm.idx == 0 && gm.next_cycle == 0 && now_int() + MIN_LATENCY - gm.last_event < 100)) idle(1);
+    start      = gm.last_event;
+    gm_base[1] = start + 3517;
+    commit_list(1, change);
+    if (change != gm_base[1]) fail("late change: change time is not the base time");
+    if (gm.cyc_end != change || !gm.cyc_swap) fail("late change: test setup, change not inside the running cycle");
+    while (now_int() < change + 2 * gm_cycle[1]) idle(10);
+    if (gm.pending || gm.oper != 1) fail("late change: not applied");
+    reg_read_expect(REG_OPER_CYCLE, 32'(gm_cycle[1]));
+
+    // base time in the past, in phase so the change falls 1,701 ns after
+    // a cycle start of list 2, which runs cycles of 6 us
+    random_list(2, 6, 400, 900);
+    gm_cycle[2] = 6000;
+    gm_base[2]  = next_start(gm_base[1], gm_cycle[1], now_int() + 4000);
+    commit_list(2, change);
+    while (now_int() < change + 2 * gm_cycle[2]) idle(10);
+    if (gm.oper != 2) fail("late change: list 2 not applied");
+    reg_access(1'b0, REG_CHANGE_ERRORS, '0, errors, e);
+    random_list(3, 3, 500, 1000);
+    gm_cycle[3] = 2500;
+    while (!(gm.idx == 0 && gm.next_cycle == 0 && now_int() + MIN_LATENCY - gm.last_event < 100)) idle(1);
+    start      = gm.last_event;
+    gm_base[3] = (start + 1701) % 2500 + 2500;
+    commit_list(3, change);
+    if (change != start + 1701) fail($sformatf("late change: past base moved to %0d, expected %0d", change, start + 1701));
+    if (gm.cyc_end != change || !gm.cyc_swap) fail("late change: test setup, moved change not inside the running cycle");
+    reg_read_expect(REG_CHANGE_ERRORS, errors + 1);
+    while (now_int() < change + 3 * gm_cycle[3]) idle(10);
+    if (gm.pending || gm.oper != 3) fail("late change: past base not applied");
+    if (gm_transitions < 40) fail($sformatf("late change: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate late change");
+    gates_off();
+  endtask
+
+  // The cycle that ends at a pending change is prepared in the first core
+  // cycle n with T(n-3) + MIN_LATENCY + PLAN_LEAD at or after its start. A
+  // replacement written 20 ns before that is accepted, one written 20 ns
+  // after is refused and the change takes place as committed.
+  task automatic case_gate_replace_edge();
+    longint      change;
+    longint      prepare;
+    logic [31:0] d;
+    logic        e;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    random_list(0, 4, 300, 700);
+    gm_cycle[0] = 2000;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    while (now_int() < gm_base[0] + 2 * gm_cycle[0]) idle(10);
+
+    // last accepted moment
+    random_list(1, 3, 200, 500);
+    gm_base[1] = next_start(gm_base[0], gm_cycle[0], now_int() + 10 * gm_cycle[0]);
+    commit_list(1, change);
+    prepare = change - gm_cycle[0] - MIN_LATENCY - PLAN_LEAD_NS;
+    random_list(2, 5, 200, 500);
+    gm_base[2] = next_start(gm_base[0], gm_cycle[0], now_int() + 20 * gm_cycle[0]);
+    write_list(2);
+    while (now_int() < prepare - 20) idle(1);
+    reg_access(1'b1, REG_CONFIG_CHANGE, 32'h1, d, e);
+    if (e) fail("replace edge: replacement 20 ns before the preparation refused");
+    gm.pending = 1'b0;
+    wait_idle_engine();
+    reg_read_expect(REG_CHANGE_NS, 32'(gm_base[2] % 1000000000));
+    @(posedge clk);
+    gm.admin         = 2;
+    gm.pending       = 1'b1;
+    gm.change        = gm_base[2];
+    gm.decided_until = pending_rise_int + gm_latency + PLAN_LEAD_NS - 6;
+    while (now_int() < gm_base[1] + 2 * gm_cycle[0]) idle(10);
+    if (gm.oper != 0 || !gm.pending) fail("replace edge: replaced change took place");
+
+    // just after the preparation
+    prepare = gm_base[2] - gm_cycle[0] - MIN_LATENCY - PLAN_LEAD_NS;
+    write_list(1);
+    while (now_int() < prepare + 20) idle(1);
+    reg_access(1'b1, REG_CONFIG_CHANGE, 32'h1, d, e);
+    if (!e) fail("replace edge: replacement 20 ns after the preparation accepted");
+    reg_read_expect(REG_CHANGE_NS, 32'(gm_base[2] % 1000000000));
+    while (now_int() < gm_base[2] + 3 * gm_cycle[2]) idle(10);
+    if (gm.oper != 2 || gm.pending) fail("replace edge: committed change did not take place");
+    gate_stats_show("gate replace edge");
+    gates_off();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Close time of every pick, from the model
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -2022,6 +2275,11 @@ module tb_sched;
     case_wrap_before_change();
     case_short_lists();
     case_guard_band();
+    case_gate_short_entries();
+    case_gate_one_entry();
+    case_gate_zero_intervals();
+    case_gate_late_change();
+    case_gate_replace_edge();
     case_hold();
     case_hold_short_window();
     case_express_over_preemptable();
