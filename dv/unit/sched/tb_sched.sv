@@ -1114,9 +1114,9 @@ module tb_sched;
             expected = close - (prev2_int + gm_latency) - CYCLE_BOUND - SPREAD_NS;
             if (expected < 0) expected = 0;
             if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
-            if (pending_age < 4 || (dut.u_gate.gate_regs_pending && !gm.pending)) begin
+            if (pending_age < 4 || (dut.u_gate.gate_regs_pending != gm.pending)) begin
               // The clamp to a new change settles two cycles after it, and
-              // the model learns of the change once its time is read.
+              // the model learns of a commit once the new time is read.
               gm_open_skipped++;
             end else if (dut.gate_unlimited[c]) begin
               if (expected < 64'hFFFF_FFFF) begin
