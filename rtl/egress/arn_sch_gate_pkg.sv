@@ -13,7 +13,7 @@ package arn_sch_gate_pkg;
   localparam int OFF_W       = 34;                             // signed offset from a cycle start, ns
   localparam int PLAN_LEAD   = 256;                            // ns of events prepared ahead
   localparam int QUEUE_DEPTH = 3;
-  localparam int READ_DEPTH  = 2;
+  localparam int READ_DEPTH  = 3;
   localparam int SEQ_W       = 2;
   localparam int CYCLE_BOUND = 3;                              // ns, bound on one core period
 
