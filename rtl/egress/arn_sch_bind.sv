@@ -87,3 +87,37 @@ bind arn_switch arn_sch_latency_probe u_sch_latency_probe (
   .xgmii_txd              (xgmii_txd),
   .xgmii_txc              (xgmii_txc)
 );
+
+bind arn_sch_gate_entry arn_sch_gate_entry_checker #(
+  .READ_CW (READ_CW)
+) u_entry_checker (
+  .core_clk        (core_clk),
+  .core_rst_n      (core_rst_n),
+  .flush           (gate_entry_flush),
+  .advance         (advance),
+  .read_issue      (read_issue),
+  .inflight_q      (inflight_q),
+  .fetched_count_q (fetched_count_q),
+  .fetched_pop     (fetched_pop),
+  .read_seq_q      (read_seq_q),
+  .walk_seq_q      (walk_seq_q),
+  .emit            (emit),
+  .s5_valid_q      (s5_valid_q),
+  .s5_at           (s5_event_q.at)
+);
+
+bind arn_sch_gate_queue arn_sch_gate_queue_checker #(
+  .COUNT_W (COUNT_W),
+  .PTR_W   (PTR_W)
+) u_queue_checker (
+  .core_clk   (core_clk),
+  .core_rst_n (core_rst_n),
+  .flush      (gate_queue_flush),
+  .push       (push),
+  .pop        (pop),
+  .count_q    (count_q),
+  .read_q     (read_q),
+  .write_q    (write_q),
+  .fire       (queue_gate_fire),
+  .skip       (queue_gate_skip)
+);
