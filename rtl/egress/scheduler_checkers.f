@@ -1,5 +1,7 @@
 arn_sch_checker.sv
 arn_sch_gate_checker.sv
+arn_sch_gate_entry_checker.sv
+arn_sch_gate_queue_checker.sv
 arn_sch_hold_checker.sv
 arn_sch_latency_probe.sv
 arn_sch_bind.sv
