@@ -1306,6 +1306,7 @@ module tb_sched;
     gm_transitions  = 0;
     gm_open_checks  = 0;
     gm_open_skipped = 0;
+    gm_late_checks  = 0;
     gm_openings     = 0;
     gm_open_early   = 1.0e18;
     gm_open_late    = -1.0e18;
@@ -1347,8 +1348,8 @@ module tb_sched;
     if (gm_openings < 200) fail($sformatf("only %0d openings seen", gm_openings));
     $display("case gate timing: %0d openings shown %0.3f to %0.3f ns after their time less OPEN_LEAD (make unit-sched)",
              gm_openings, gm_open_early, gm_open_late);
-    $display("case gate timing: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times exact, %0d not checked while a change was pending",
-             gm_transitions, gm_worst, PERIOD_NS, gm_open_checks, gm_open_skipped);
+    $display("case gate timing: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times checked, %0d at a pending change, %0d skipped around a commit",
+             gm_transitions, gm_worst, PERIOD_NS, gm_open_checks, gm_late_checks, gm_open_skipped);
     gates_off();
   endtask
 
@@ -1594,7 +1595,7 @@ module tb_sched;
   endtask
 
   function automatic void gate_stats_show(string name);
-    $display("case %s: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times checked, %0d at a pending change, %0d skipped",
+    $display("case %s: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times checked, %0d at a pending change, %0d skipped around a commit",
              name, gm_transitions, gm_worst, PERIOD_NS, gm_open_checks, gm_late_checks, gm_open_skipped);
   endfunction
 
