@@ -17,8 +17,12 @@ The unit is built from the following modules.
 Module                   Function
 ======================== ===================================================
 ``arn_egress_scheduler`` Registers, list windows and counters
-``arn_sch_gate``         Gate control engine: cycle timing, prefetch, gate
-                         states, close times, list hold and release
+``arn_sch_gate``         Gate control engine: list windows, commit and
+                         search control, bank swap
+``arn_sch_gate_cycle``   Cycle planner: cycle ends and the change decision
+``arn_sch_gate_entry``   Entry prefetch and close-time pipeline
+``arn_sch_gate_queue``   Queue of prepared gate events
+``arn_sch_gate_open``    Gate states, open time left, opening lead, list hold
 ``arn_sch_commit``       Copy and backward open-time sweep of a list
 ``arn_sch_search``       Cycle start search without a divide operator
 ``arn_sch_hold``         Guard band of the preemptable frame on the line
@@ -241,14 +245,16 @@ the commit starts and rises again with the new ConfigChangeTime when it ends,
 and the pending change never takes place. Before a list is operational the
 replacement is always accepted. While a list is operational it is accepted
 until the engine prepares the cycle that ends at the pending
-ConfigChangeTime (section 5.4). From then until the change, and while the
-list resynchronises after a time step, the write is refused with error and
-the pending change takes place as committed. The cycle is prepared when the
-last entry of the cycle before it is prefetched, so a change can always be
-replaced until one OperCycleTime plus OperCycleTimeExtension, the last
-entry's interval and MIN_LATENCY before ConfigChangeTime. A write of
-CONFIG_CHANGE waits for up to two cycles while the engine plans a cycle, so
-that a replacement never meets a half-made plan.
+ConfigChangeTime (section 5.4), and refused with error while the list
+resynchronises after a time step. A cycle that starts at ``S`` is prepared
+in the first core cycle ``n`` in which ``S <= T(n - 3) + MIN_LATENCY +
+256 ns``, once the cycle before it has been prepared. A write of
+CONFIG_CHANGE decoded in cycle ``n + 1`` or later is refused with error, and
+the pending change takes place as committed. A change can therefore always
+be replaced until OperCycleTime plus OperCycleTimeExtension, MIN_LATENCY and
+256 ns before ConfigChangeTime. A write of CONFIG_CHANGE waits for up to two
+cycles while the engine plans a cycle, so that a replacement never meets a
+half-made plan.
 
 5.4 Change of the operational list
 ----------------------------------
@@ -256,27 +262,25 @@ that a replacement never meets a half-made plan.
 If no list is operational, the gates follow ADMIN_GATE until
 ConfigChangeTime, and the new list starts there with entry 0.
 
-If a list is operational, its cycles run on, and the change is considered at
-every cycle start. When a cycle starts at time ``S`` and ConfigChangeTime is
-at or before ``S + OperCycleTime + OperCycleTimeExtension``, that cycle ends
-at ConfigChangeTime instead of ``S + OperCycleTime``. It is shortened when the
-change falls inside the cycle and extended when it falls within the extension
-after it. The last entry that started holds its gate states until the end. At
-the end the banks swap, the administrative values become the operational
-ones (OperBaseTime is AdminBaseTime), ConfigPending falls, and the new list
-starts with entry 0.
+If a list is operational, its cycles run on, and the change is considered
+when each cycle is prepared. When a cycle that starts at time ``S`` is
+prepared and ConfigChangeTime is at or before ``S + OperCycleTime +
+OperCycleTimeExtension``, that cycle ends at ConfigChangeTime instead of ``S
++ OperCycleTime``. It is shortened when the change falls inside the cycle and
+extended when it falls within the extension after it. The last entry that
+started holds its gate states until the end. At the end the banks swap, the
+administrative values become the operational ones (OperBaseTime is
+AdminBaseTime), ConfigPending falls, and the new list starts with entry 0.
 
-The engine makes this choice when it prepares a cycle, which is when the
-last entry of the cycle before it is prefetched. A change that becomes
-pending after its cycle was prepared is applied at the end of that cycle.
-This happens only when ConfigChangeTime lies less than one cycle and one
-entry after the end of the commit, for example for a base time in the past.
-The close times of such a cycle were formed for the running list. The engine
-finds the change late when it prefetches the last entry of the cycle, and
-from three cycles later until the swap it takes every close after the swap
-as the swap time itself, which is safe whatever the new list does. Before
-that, a class open to the end of the cycle is taken to stay open as the
-running list's first entry keeps it.
+A cycle is prepared 256 ns ahead of the evaluation time (section 5.3). A
+change lies at least 1,024 ns less the 422 ns of the search ahead of it when
+it becomes pending (section 5.6), so every prepared cycle starts before it. A change that becomes pending after
+the cycle that holds it was prepared cuts that cycle at ConfigChangeTime, as
+the List Config state machine of IEEE 802.1Q (8.6.9) applies a change at
+ConfigChangeTime. The entries before the change run as prepared, and the
+last of them holds its gate states until the change. A change after the end
+of the last prepared cycle is considered when the next cycle is prepared, as
+above. In every case the new list starts at ConfigChangeTime.
 
 A cycle whose entries end before the cycle time holds the last entry's
 states to the end of the cycle. Entries that would start at or after the end
@@ -303,16 +307,29 @@ opening is shown in the first cycle ``m`` with ``T(m) >= t - OPEN_LEAD``
 or up to about three cycles later. When OPEN_LEAD is at least MIN_LATENCY
 an opening is shown one cycle after the register.
 
-The next event is prefetched from the running bank while the current one is
-active. Every schedule time is summed over two cycles, and the prefetch of an
-entry takes 6 cycles from the event before it. The next cycle is prepared in
-8 cycles once the last entry of a cycle has been prefetched. A transition is
-therefore on time if the entry before it lasts at least 6 cycles (13.3 ns at
-450 MHz) and the last two entries of a cycle together last at least 19
-cycles (42.2 ns). A list of one entry needs a cycle time of 19 cycles. A
-shorter entry, an interval of 0 included, still takes effect, in the cycle
-after its prefetch ends, so the following transitions are late by the
-missing cycles until an entry long enough to make up for them.
+The events are prepared ahead of the running entry. The cycle planner
+computes the start and end of each cycle and makes the change decision, in
+five core cycles a cycle. The entry prefetch reads the running bank ahead in
+list order, continuing into the next prepared cycle, and passes one entry a
+core cycle into a five-stage pipeline that forms the entry's time, hold time
+and close times. A queue of three events feeds the comparison, and keeps
+the event that fired last for the open time. An entry is passed on only
+while it starts at most 256 ns after ``E(n - 4)``, and at most two cycles
+are prepared at a time. Every transition is on time if both of the
+following hold.
+
+* Every entry lasts at least one core period (3 ns in whole nanoseconds at
+  450 MHz), or 0.
+* Every cycle lasts at least 5 core cycles (12 ns), and at least as many
+  core cycles as it has entries that start in it, plus 3 when later entries
+  are skipped because the cycle ends first.
+
+A list of one entry is therefore on time for a cycle time of 12 ns or more.
+An entry with an interval of 0 never takes effect. Only the last entry of a
+cycle is kept at 0, because it holds its states to the end of the cycle. A
+change can cut an entry to less than one core period, so an event due in the
+same core cycle as the one before it replaces that one, which never shows.
+At most two events take effect in one core cycle.
 
 5.6 Cycle start search, time steps and the base time
 ----------------------------------------------------
@@ -349,12 +366,19 @@ the open time wraps through the cycle and into the next list. If entry 0 of
 the next list keeps the class open to the end of its own cycle, the class
 has no close in sight and its open time is unlimited.
 
-A change pending for a later cycle may truncate the next cycle and close the
-class there. While such a change is pending and not yet planned, a close
-found this way that lies at or after ConfigChangeTime, and an unlimited open
-time, are replaced by ConfigChangeTime itself. This is never later than the
-schedule's close, whatever the new list does, and earlier by at most the
-time that the new list keeps the class open.
+Entries of the cycle that ends at a pending change are prepared with the
+new list's entry 0, so their closes follow the schedule through the change.
+Every other entry, including one prepared before the change became
+pending, may have a close that the change moves earlier. While a change is
+pending, such an entry's close at or after ConfigChangeTime, and its
+unlimited open time, are replaced by ConfigChangeTime itself. This is never
+later than the schedule's close, whatever the new list does, and earlier by
+at most the time that the new list keeps the class open. The replacement
+takes effect two core cycles after ConfigPending rises. While no list is
+operational and a first list is pending, every class open under ADMIN_GATE
+takes ConfigChangeTime as its close in the same way. A time step, a
+replacement before the first list starts and clearing GATE_ENABLED empty
+the queue, and the events are prepared again from the next list start.
 
 In every cycle the engine forms, per class, the open time left at the pins,
 
@@ -613,9 +637,11 @@ Offset          Name                         Access Reset        Description
 The list RAMs are not reset, so an entry reads as written and an entry never
 written reads an undefined value. MIN_LATENCY is taken when a list starts
 after a commit or a time step, so a change acts from the next commit.
-OPEN_LEAD acts from the next opening.
+OPEN_LEAD acts from the next opening. LATENCY_SPREAD acts on the gate events
+prepared after the write, so the event in force and up to three prepared
+ones keep the value before it.
 HOLD_ADVANCE is taken when an entry is prefetched. A read of the operational
-list waits while the engine prefetches.
+list waits while the engine reads the running bank ahead.
 
 10 Verification
 ===============
@@ -675,8 +701,9 @@ gate timing             Lists of 10 and 12 random intervals (40 ns to 1 us)
                         selection with its time less OPEN_LEAD (never
                         before, at most five cycles after), the open time of
                         every open
-                        class every eighth cycle (not while a change is
-                        pending and not yet planned), and the worst
+                        class every eighth cycle (not in the four cycles
+                        after ConfigPending rises, nor before the testbench
+                        has read the new ConfigChangeTime), and the worst
                         transition error is printed (target one core cycle)
 base time past          A base time of 0 with no list running, and one 3.7 ms
                         in the past with a list of 40 to 60 ns entries
@@ -705,6 +732,31 @@ guard band              Express frames of random length in 3-us windows,
                         across a change that closes their class 500 ns early.
                         Every frame ends at the pins before its gate closes
                         by the schedule, with the full spread
+gate short entries      Lists of 24 entries, 30% of 150 to 400 ns and the
+                        rest of 3, 5, 7 and 12 ns (1, 2, 3 and 5 core
+                        cycles), then of 12 short entries only, across a
+                        change, and a forward step of 3 ms and a backward
+                        step of 77.8 us while the queue runs ahead. At least
+                        10,000 transitions, each against the schedule
+gate one entry          Lists of one entry with cycle times of 12 and 13 ns,
+                        two entries of 3 and 9 ns in a 12-ns cycle, and five
+                        entries of 5 ns in a 20-ns cycle that skips the
+                        last, each reached by a change. At least 4,000
+                        transitions
+gate zero intervals     Intervals of 0 first, in the middle and last, with
+                        the last held to the end of a 450-ns cycle. No entry
+                        of 0 shows, and no class is shown opening at one
+gate late change        A change 3,517 ns into a running 5-us cycle,
+                        committed after the cycle was prepared, and a base
+                        time in the past moved to 1,701 ns into a running
+                        6-us cycle, which counts a ConfigChangeError. Both
+                        cut the cycle at the change, with every transition
+                        against the schedule
+gate replace edge       A replacement written 20 ns before the cycle that
+                        ends at the pending change is prepared is accepted,
+                        and the replaced change never takes place. One
+                        written 20 ns after it is refused with error, and
+                        the change takes place as committed
 express preempts        With preemption active, a 64-byte express frame
                         queued 500 cycles into a 9,000-byte preemptable frame
                         is picked within 20 cycles, while that frame is
@@ -736,8 +788,10 @@ Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 The bound checkers assert that no express frame is picked that cannot end
 before its gate closes, that no preemptable frame is picked while hold is
 high, that the guard hold rises within four cycles of a remainder that no
-longer fits, that the gates are closed during a resynchronisation, and that
-the search and the sweep end in bounded time.
+longer fits, that the gates are closed during a resynchronisation, that
+gate events enter the event queue in time order and wait while it is full,
+that the banks swap only with a change pending, and that the search and the
+sweep end in bounded time.
 
 11 Latency Bounds of Reserved Streams
 =====================================
