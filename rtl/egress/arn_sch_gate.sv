@@ -135,13 +135,14 @@ module arn_sch_gate
   /* verilator lint_off UNUSEDSIGNAL */
   gate_event_t [1:0]                  nx_pair;                // closes are taken with their terms
   /* verilator lint_on UNUSEDSIGNAL */
-  close_t      [1:0][NUM_CLASSES-1:0] nx_close;
-  class_mask_t [1:0]                  nx_clamp;
+  close_t      [RING-1:0][NUM_CLASSES-1:0] ring_close;
+  class_mask_t [RING-1:0]             ring_clamp;
+  ring_index_t                        ring_read;
+  ring_index_t                        ring_second;
+  ring_index_t                        ring_active;
   logic                               nx_swap;
   class_mask_t                        fired_gates;
   class_mask_t                        fired_unlimited;
-  close_t      [NUM_CLASSES-1:0]      active_close;
-  class_mask_t                        active_clamp;
   class_mask_t                        active_unlimited;
   logic                               fire;
   logic                               skip;
@@ -564,13 +565,14 @@ module arn_sch_gate
     .queue_entry_full              (queue_full),
     .queue_gate_valid              (nx_valid_q),
     .queue_gate_event              (nx_pair),
-    .queue_gate_close              (nx_close),
-    .queue_gate_clamp              (nx_clamp),
     .queue_gate_fire               (fire),
     .queue_gate_skip               (skip),
     .queue_gate_hold_event         (hold_event),
-    .queue_gate_active_close       (active_close),
-    .queue_gate_active_clamp       (active_clamp),
+    .queue_gate_ring_close         (ring_close),
+    .queue_gate_ring_clamp         (ring_clamp),
+    .queue_gate_read               (ring_read),
+    .queue_gate_second             (ring_second),
+    .queue_gate_active             (ring_active),
     .queue_gate_active_unlimited   (active_unlimited)
   );
 
@@ -629,10 +631,11 @@ module arn_sch_gate
     .queue_open_hold_op           (nx_pair[0].state.op),
     .queue_open_gates             (fired_gates),
     .queue_open_unlimited         (fired_unlimited),
-    .queue_open_close             (nx_close),
-    .queue_open_clamp             (nx_clamp),
-    .queue_open_active_close      (active_close),
-    .queue_open_active_clamp      (active_clamp),
+    .queue_open_ring_close        (ring_close),
+    .queue_open_ring_clamp        (ring_clamp),
+    .queue_open_read              (ring_read),
+    .queue_open_second            (ring_second),
+    .queue_open_active            (ring_active),
     .queue_open_active_unlimited  (active_unlimited),
     .open_gate_states             (gate_q),
     .gate_sel_open                (gate_sel_open),

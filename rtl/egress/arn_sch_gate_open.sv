@@ -31,10 +31,11 @@ module arn_sch_gate_open
   input  gate_op_t                          queue_open_hold_op,
   input  class_mask_t                       queue_open_gates,
   input  class_mask_t                       queue_open_unlimited,
-  input  close_t      [1:0][NUM_CLASSES-1:0] queue_open_close,
-  input  class_mask_t [1:0]                 queue_open_clamp,
-  input  close_t      [NUM_CLASSES-1:0]     queue_open_active_close,
-  input  class_mask_t                       queue_open_active_clamp,
+  input  close_t      [RING-1:0][NUM_CLASSES-1:0] queue_open_ring_close,
+  input  class_mask_t [RING-1:0]            queue_open_ring_clamp,
+  input  ring_index_t                       queue_open_read,
+  input  ring_index_t                       queue_open_second,
+  input  ring_index_t                       queue_open_active,
   input  class_mask_t                       queue_open_active_unlimited,
 
   output class_mask_t                       open_gate_states,
@@ -58,8 +59,10 @@ module arn_sch_gate_open
   class_mask_t                          gate_q;
   close_t                               change_close_q;
   open_ns_t                             open_change;
+  open_ns_t    [RING-1:0][NUM_CLASSES-1:0] open_ring;
   open_ns_t    [NUM_CLASSES-1:0]        open_active;
   open_ns_t    [1:0][NUM_CLASSES-1:0]   open_next;
+  class_mask_t                          clamp_active;
   class_mask_t                          clamp_fired;
   class_mask_t                          unlimited_sel;
   class_mask_t                          clamp_sel;
@@ -80,7 +83,9 @@ module arn_sch_gate_open
   // ---------------------------------------------------------------------------
   // Active entry and list hold
   // ---------------------------------------------------------------------------
-  assign clamp_fired = queue_open_skip ? queue_open_clamp[1] : queue_open_clamp[0];
+  assign clamp_active = queue_open_ring_clamp[queue_open_active];
+  assign clamp_fired  = queue_open_skip ? queue_open_ring_clamp[queue_open_second]
+                        : queue_open_ring_clamp[queue_open_read];
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -135,18 +140,23 @@ module arn_sch_gate_open
 
   assign open_change = open_left(change_close_q, now_q, now_sec_next_q);
 
+  // The open time of every event in the ring is formed in place and then
+  // picked, which keeps the ring pointers off the wide close terms.
   always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      open_active[c] = queue_open_active_clamp[c] ? open_change
-                       : open_left(queue_open_active_close[c], now_q, now_sec_next_q);
-      for (int p = 0; p < 2; p++) begin
-        open_next[p][c] = queue_open_clamp[p][c] ? open_change : open_left(queue_open_close[p][c], now_q, now_sec_next_q);
+    for (int p = 0; p < RING; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        open_ring[p][c] = queue_open_ring_clamp[p][c] ? open_change
+                          : open_left(queue_open_ring_close[p][c], now_q, now_sec_next_q);
       end
     end
   end
 
+  assign open_active  = open_ring[queue_open_active];
+  assign open_next[0] = open_ring[queue_open_read];
+  assign open_next[1] = open_ring[queue_open_second];
+
   assign unlimited_sel = queue_open_fire ? queue_open_unlimited : queue_open_active_unlimited;
-  assign clamp_sel     = queue_open_fire ? clamp_fired : queue_open_active_clamp;
+  assign clamp_sel     = queue_open_fire ? clamp_fired : clamp_active;
 
   // Before a list runs, the gates follow ADMIN_GATE and a pending first
   // list may close any class at its start.

@@ -13,11 +13,14 @@ package arn_sch_gate_pkg;
   localparam int OFF_W       = 34;                             // signed offset from a cycle start, ns
   localparam int PLAN_LEAD   = 256;                            // ns of events prepared ahead
   localparam int QUEUE_DEPTH = 3;
+  localparam int RING        = QUEUE_DEPTH + 1;                // with the event that fired last
+  localparam int RING_W      = $clog2(RING);
   localparam int READ_DEPTH  = 3;
   localparam int SEQ_W       = 2;
   localparam int CYCLE_BOUND = 3;                              // ns, bound on one core period
 
   typedef logic signed [OFF_W-1:0] offset_t;
+  typedef logic [RING_W-1:0]       ring_index_t;
   typedef logic [SEQ_W-1:0]        slot_seq_t;
 
   // ---------------------------------------------------------------------------

@@ -26,22 +26,21 @@ module arn_sch_gate_queue
   // next two events
   output logic                               queue_gate_valid,
   output gate_event_t [1:0]                  queue_gate_event,
-  output close_t      [1:0][NUM_CLASSES-1:0] queue_gate_close,
-  output class_mask_t [1:0]                  queue_gate_clamp,
   output logic                               queue_gate_fire,
   output logic                               queue_gate_skip,
   output logic                               queue_gate_hold_event,
 
-  // event that fired last
-  output close_t      [NUM_CLASSES-1:0]      queue_gate_active_close,
-  output class_mask_t                        queue_gate_active_clamp,
+  // every event held, and where the next two and the one that fired last are
+  output close_t      [RING-1:0][NUM_CLASSES-1:0] queue_gate_ring_close,
+  output class_mask_t [RING-1:0]             queue_gate_ring_clamp,
+  output ring_index_t                        queue_gate_read,
+  output ring_index_t                        queue_gate_second,
+  output ring_index_t                        queue_gate_active,
   output class_mask_t                        queue_gate_active_unlimited
 );
 
-  // The ring keeps the event that fired last next to the prepared ones.
-  localparam int RING    = QUEUE_DEPTH + 1;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int PTR_W   = $clog2(RING);
+  localparam int PTR_W   = RING_W;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -137,10 +136,11 @@ module arn_sch_gate_queue
                                  && time_ge(now, event_q[second].at);
   assign queue_gate_skip       = fire_second;
   assign queue_gate_event      = {event_q[second], event_q[read_q]};
-  assign queue_gate_close      = {close_q[second], close_q[read_q]};
-  assign queue_gate_clamp      = {clamp_q[second], clamp_q[read_q]};
-  assign queue_gate_active_close     = close_q[active_q];
-  assign queue_gate_active_clamp     = clamp_q[active_q];
+  assign queue_gate_ring_close       = close_q;
+  assign queue_gate_ring_clamp       = clamp_q;
+  assign queue_gate_read             = read_q;
+  assign queue_gate_second           = second;
+  assign queue_gate_active           = active_q;
   assign queue_gate_active_unlimited = event_q[active_q].unlimited;
   assign queue_gate_hold_event = queue_gate_valid && time_ge(now, event_q[read_q].hold_at)
                                  && ((event_q[read_q].state.op == OP_HOLD)
