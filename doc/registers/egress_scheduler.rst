@@ -710,9 +710,10 @@ base time past          A base time of 0 with no list running, and one 3.7 ms
                         running: the change time is
                         the next cycle start after the search point, and
                         ConfigChangeError counts only the second. The
-                        operational objects and list read back. A third,
-                        late change: no open time after it is found late
-                        exceeds the schedule's
+                        operational objects and list read back. A third
+                        change, committed after the cycle that holds it was
+                        prepared, takes place at its time, and open times
+                        taken at it are no later than the schedule's
 replace pending         A pending first list replaced by one that starts
                         later, which alone starts. A change pending 12 cycles
                         ahead of a running list replaced by one 6 cycles
