@@ -780,9 +780,10 @@ base time past          A base time of 0 with no list running, and one 3.7 ms
                         running: the change time is
                         the next cycle start after the search point, and
                         ConfigChangeError counts only the second. The
-                        operational objects and list read back. A third,
-                        late change: no open time after it is found late
-                        exceeds the schedule's
+                        operational objects and list read back. A third
+                        change, committed after the cycle that holds it was
+                        prepared, takes place at its time, and open times
+                        taken at it are no later than the schedule's
 replace pending         A pending first list replaced by one that starts
                         later, which alone starts. A change pending 12 cycles
                         ahead of a running list replaced by one 6 cycles
@@ -870,10 +871,13 @@ The measured figures are listed in the following table.
 Figure                          Target        Measured (``make unit-sched``)
 =============================== ============= ==================================
 Worst gate transition error     2.222 ns      2.111 ns over 1,099 transitions
+Same, entries of 3 to 12 ns     2.222 ns      2.111 ns over 14,301 transitions
+Same, late changes              2.222 ns      2.000 ns over 72 transitions
 Opening shown after its lead    0 ns or more  4.9 to 7.0 ns over 1,893 openings
-Open times against the schedule exact         129,543 checked, all exact
+Open times against the schedule section 5.7   150,834 checked, 4,424 of them
+                                              at a pending change
 Worst list hold edge error      2.222 ns      0.556 ns over 16 edges
-Least guard band slack          0 ns or more  32.7 ns over 110 express frames
+Least guard band slack          0 ns or more  30.3 ns over 108 express frames
 Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 =============================== ============= ==================================
 
