@@ -487,9 +487,13 @@ before its next permitted cut or its end, with the mCRC (about 102 ns), and
 the five cycles of the guard hold (11.1 ns, section 7.2). It holds for an
 addFragSize of 0. The guard hold adds the line time of the longer fragments
 itself (section 7.2), so a larger addFragSize needs no change of HOLD_ADVANCE
-for the guard hold. For the list hold it lengthens the shortest fragment to
-``64 x (1 + addFragSize) - 4`` bytes, and HOLD_ADVANCE must then grow by
-0.8 ns for every added byte.
+for the guard hold. For the list hold it does not. The longest run of a
+preemptable frame to its next permitted cut or its end is
+``128 x (1 + addFragSize) - 5`` bytes (123, 251, 379 or 507), because a frame
+of up to twice the shortest fragment plus 3 bytes has no permitted cut
+(Port MAC, section 3.5.4). HOLD_ADVANCE must therefore grow by 102.4 ns (128
+byte times) for every step of addFragSize when the list uses
+Set-And-Hold-MAC.
 
 7.2 Guard hold
 --------------
