@@ -2107,12 +2107,52 @@ module tb_sched;
     end
   end
 
+  // The express view of the bytes owed counts at most the first-cut length
+  // plus WIRE_OVERHEAD of the preemptable count while preemption is active
+  // (sections 3 and 6.1), one cycle after the counts.
+  int  hm_owed_expect;
+  bit  hm_owed_known;
+  int  hm_owed_checked;
+  int  hm_owed_capped;
+
+  always @(posedge clk) begin
+    int express_bytes;
+    int pmac_bytes;
+    int cap;
+    if (hm_check && rst_n && hm_owed_known) begin
+      if (int'(dut.u_select.owed_express_q) != hm_owed_expect) begin
+        fail($sformatf("express view of the bytes owed %0d, expected %0d", dut.u_select.owed_express_q,
+                       hm_owed_expect));
+      end
+      hm_owed_checked++;
+    end
+    express_bytes  = int'(dut.u_select.owed_q[0] >> 16);
+    pmac_bytes     = int'(dut.u_select.owed_q[1] >> 16);
+    cap            = 128 * (1 + int'(mac_add_frag_size)) - 4 + OVERHEAD;
+    if (pmac_bytes > cap) hm_owed_capped++;
+    hm_owed_expect <= express_bytes + ((pmac_bytes > cap) ? cap : pmac_bytes);
+    hm_owed_known  <= mac_preempt_active && hm_afs_steady;
+  end
+
+  bit [1:0] hm_afs_q [3];
+  bit       hm_afs_steady;
+
+  always @(posedge clk) begin
+    hm_afs_q[2]   <= hm_afs_q[1];
+    hm_afs_q[1]   <= hm_afs_q[0];
+    hm_afs_q[0]   <= mac_add_frag_size;
+    hm_afs_steady  = (hm_afs_q[0] == mac_add_frag_size) && (hm_afs_q[1] == mac_add_frag_size)
+                     && (hm_afs_q[2] == mac_add_frag_size);
+  end
+
   task automatic hm_start();
     hm_checked     = 0;
     hm_skipped     = 0;
     hm_raised      = 0;
     hm_retired_max = 0;
     hm_level_max   = 0;
+    hm_owed_checked = 0;
+    hm_owed_capped  = 0;
     hm_check       = 1'b1;
   endtask
 
@@ -2259,8 +2299,9 @@ module tb_sched;
       run_pmac_flood(2500, 60, 1500, 60, "hold_frag_size");
       if (mac_cuts == 0) fail($sformatf("hold_frag_size: no cut with addFragSize %0d", size));
       if (dut.u_select.preempt_fit_q != frame_len_t'(128 * (1 + size) - 4)) fail("hold_frag_size: fit length");
-      $display("case hold frag size: addFragSize %0d, %0d frames, %0d cut, hold checked in %0d cycles, no byte in a closed window",
-               size, mac_frames_done, mac_cuts, hm_checked);
+      if (hm_owed_capped == 0) fail("hold_frag_size: the express view was never capped");
+      $display("case hold frag size: addFragSize %0d, %0d frames, %0d cut, hold checked in %0d cycles, express view of the bytes owed checked in %0d (capped in %0d), no byte in a closed window",
+               size, mac_frames_done, mac_cuts, hm_checked, hm_owed_checked, hm_owed_capped);
       end_pmac_case();
     end
   endtask
