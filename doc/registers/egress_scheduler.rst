@@ -562,8 +562,11 @@ oldest only within those last bytes.
 The report is registered at the input of the guard hold, and the rule is
 evaluated in four further registered stages, each carrying the class and
 validity of its own frame. The guard hold in cycle ``n`` is the rule applied
-to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It changes only when the rule does and never pulses on data
-of a frame that has ended.
+to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It
+changes only when the rule does and never pulses on data of a frame that
+has ended. An older report only gives a larger remainder, so between a
+change of the gates and the MAC lie only the last stage and the register of
+``sch_mac_hold``.
 
 Preemption may change while frames are recorded or on the line. Recording
 does not depend on it, and the rule of every cycle uses the present
@@ -800,8 +803,10 @@ hold preempt switch     Frames of 1,000 to 1,500 bytes in 3-us windows while
                         preemption is switched 16 times, then a flush in
                         mid-traffic: no frame tracked after it
 hold frag size          Frames of 64 to 1,500 bytes in 2.5-us windows for
-                        addFragSize 1 to 3, cut at the longer fragments, and
-                        the first-cut length of section 6.1
+                        addFragSize 1 to 3, cut at the longer fragments, the
+                        first-cut length of section 6.1, and in every cycle
+                        the express view of the bytes owed (section 3)
+                        against the two counts of the line model
 hold completion         300 frames of two preemptable classes whose windows
                         close at different times, reported every 4 to 10
                         cycles
