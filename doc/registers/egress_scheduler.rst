@@ -511,9 +511,13 @@ before its next permitted cut or its end, with the mCRC (about 102 ns), and
 the five cycles of the guard hold (11.1 ns, section 7.2). It holds for an
 addFragSize of 0. The guard hold adds the line time of the longer fragments
 itself (section 7.2), so a larger addFragSize needs no change of HOLD_ADVANCE
-for the guard hold. For the list hold it lengthens the shortest fragment to
-``64 x (1 + addFragSize) - 4`` bytes, and HOLD_ADVANCE must then grow by
-0.8 ns for every added byte.
+for the guard hold. For the list hold it does not. The longest run of a
+preemptable frame to its next permitted cut or its end is
+``128 x (1 + addFragSize) - 5`` bytes (123, 251, 379 or 507), because a frame
+of up to twice the shortest fragment plus 3 bytes has no permitted cut
+(Port MAC, section 3.5.4). HOLD_ADVANCE must therefore grow by 102.4 ns (128
+byte times) for every step of addFragSize when the list uses
+Set-And-Hold-MAC.
 
 7.2 Guard hold
 --------------
@@ -582,8 +586,11 @@ oldest only within those last bytes.
 The report is registered at the input of the guard hold, and the rule is
 evaluated in four further registered stages, each carrying the class and
 validity of its own frame. The guard hold in cycle ``n`` is the rule applied
-to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It changes only when the rule does and never pulses on data
-of a frame that has ended.
+to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It
+changes only when the rule does and never pulses on data of a frame that
+has ended. An older report only gives a larger remainder, so between a
+change of the gates and the MAC lie only the last stage and the register of
+``sch_mac_hold``.
 
 Preemption may change while frames are recorded or on the line. Recording
 does not depend on it, and the rule of every cycle uses the present
@@ -849,8 +856,10 @@ hold preempt switch     Frames of 1,000 to 1,500 bytes in 3-us windows while
                         preemption is switched 16 times, then a flush in
                         mid-traffic: no frame tracked after it
 hold frag size          Frames of 64 to 1,500 bytes in 2.5-us windows for
-                        addFragSize 1 to 3, cut at the longer fragments, and
-                        the first-cut length of section 6.1
+                        addFragSize 1 to 3, cut at the longer fragments, the
+                        first-cut length of section 6.1, and in every cycle
+                        the express view of the bytes owed (section 3)
+                        against the two counts of the line model
 hold completion         300 frames of two preemptable classes whose windows
                         close at different times, reported every 4 to 10
                         cycles
