@@ -68,6 +68,25 @@ bind arn_sch_hold arn_sch_hold_checker u_hold_checker (
   .hold           (hold_sch_guard)
 );
 
+bind arn_egress_scheduler arn_sch_gate_compliance_checker u_gate_compliance_checker (
+  .core_clk               (core_clk),
+  .core_rst_n             (core_rst_n),
+  .tb_ptp_time            (tb_ptp_time),
+  .tb_discontinuity       (tb_discontinuity),
+  .gate_running           (gate_running),
+  .gate_resync            (hold_resync),
+  .gate_states            (gate_states),
+  .min_latency            (gate_config_q.min_latency),
+  .sch_qm_deq_valid       (sch_qm_deq_valid),
+  .sch_qm_deq_class       (sch_qm_deq_class),
+  .sch_qm_deq_pmac        (sch_qm_deq_pmac),
+  .sch_qm_deq_discard     (sch_qm_deq_discard),
+  .qm_sch_deq_ready       (qm_sch_deq_ready),
+  .mac_sch_preempt_active (mac_sch_preempt_active),
+  .mac_sch_pmac_busy      (mac_sch_pmac_busy),
+  .mac_sch_pmac_sent      (mac_sch_pmac_sent)
+);
+
 bind arn_switch arn_sch_latency_probe u_sch_latency_probe (
   .core_clk               (core_clk),
   .core_rst_n             (core_rst_sync_n),

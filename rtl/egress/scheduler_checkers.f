@@ -1,5 +1,6 @@
 arn_sch_checker.sv
 arn_sch_gate_checker.sv
 arn_sch_hold_checker.sv
+arn_sch_gate_compliance_checker.sv
 arn_sch_latency_probe.sv
 arn_sch_bind.sv
