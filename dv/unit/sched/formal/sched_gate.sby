@@ -1,0 +1,33 @@
+[tasks]
+bmc
+cover_hold
+cover_express
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+cover_hold: mode cover
+cover_hold: depth 80
+cover_express: mode cover
+cover_express: depth 60
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+bmc: read_slang -D ARN_FORMAL_PROOF arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+cover_hold: read_slang -D ARN_FORMAL_COVER_HOLD arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+cover_express: read_slang -D ARN_FORMAL_COVER_EXPRESS arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+prep -top tb_sch_gate_formal
+async2sync
+
+[files]
+../../../../rtl/pkg/arn_pkg.sv
+../../../../rtl/common/arn_fifo.sv
+../../../../rtl/egress/arn_sch_pkg.sv
+../../../../rtl/egress/arn_sch_credit.sv
+../../../../rtl/egress/arn_sch_select.sv
+../../../../rtl/egress/arn_sch_hold.sv
+../../../../rtl/egress/arn_egress_scheduler.sv
+arn_sch_gate_contract.sv
+tb_sch_gate_formal.sv
