@@ -22,9 +22,10 @@ module arn_sch_gate_compliance_checker
   input logic                          sch_qm_deq_pmac,
   input logic                          sch_qm_deq_discard,
   input logic                          qm_sch_deq_ready,
-  input logic                          mac_sch_preempt_active,
   input logic                          mac_sch_pmac_busy,
-  input frame_len_t                    mac_sch_pmac_sent
+  input frame_len_t                    mac_sch_pmac_sent,
+  input pmac_ended_t                   mac_sch_pmac_ended,
+  input logic                          mac_sch_pmac_flush
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -35,7 +36,7 @@ module arn_sch_gate_compliance_checker
   // ---------------------------------------------------------------------------
   // The progress report lags the pins by up to 64 ns.
   localparam longint REPORT_LAG_NS = 64;
-  localparam int     FRAMES        = 8;
+  localparam int     FRAMES        = 16;
 
   // ---------------------------------------------------------------------------
   // Time and the edges of the gate register
@@ -82,42 +83,51 @@ module arn_sch_gate_compliance_checker
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Class of the preemptable frame in the MAC
+  // Class of the oldest preemptable frame in the MAC
   // ---------------------------------------------------------------------------
+  // Every preemptable pick is recorded and the ended count of the report
+  // retires as many, so the oldest entry is the frame that busy and sent
+  // describe.
+  localparam int LEVEL_W = $clog2(FRAMES) + 1;
+
   tclass_t                          frames_q [FRAMES];
-  logic        [$clog2(FRAMES):0]   level_q;
+  logic        [LEVEL_W-1:0]        level_q;
   logic                             busy_q;
   frame_len_t                       sent_q;
+  pmac_ended_t                      ended_q;
+  pmac_ended_t                      ended_step;
+  logic        [LEVEL_W-1:0]        retire;
   logic                             push;
-  logic                             pop;
 
-  assign push = sch_qm_deq_valid && qm_sch_deq_ready && sch_qm_deq_pmac && !sch_qm_deq_discard
-                && mac_sch_preempt_active;
-  assign pop  = (level_q != '0) && ((busy_q && !mac_sch_pmac_busy) || !mac_sch_preempt_active);
+  assign push       = sch_qm_deq_valid && qm_sch_deq_ready && sch_qm_deq_pmac && !sch_qm_deq_discard
+                      && !mac_sch_pmac_flush;
+  assign ended_step = mac_sch_pmac_ended - ended_q;
+  assign retire     = (LEVEL_W'(ended_step) > level_q) ? level_q : LEVEL_W'(ended_step);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       level_q <= '0;
       busy_q  <= 1'b0;
       sent_q  <= '0;
+      ended_q <= '0;
       for (int i = 0; i < FRAMES; i++) begin
         frames_q[i] <= '0;
       end
     end else begin
-      automatic logic [$clog2(FRAMES):0] level = level_q;
-      busy_q <= mac_sch_pmac_busy;
-      sent_q <= mac_sch_pmac_sent;
-      if (pop) begin
-        for (int i = 0; i < FRAMES - 1; i++) begin
-          frames_q[i] <= frames_q[i+1];
+      automatic logic [LEVEL_W-1:0] level = level_q - retire;
+      busy_q  <= mac_sch_pmac_busy;
+      sent_q  <= mac_sch_pmac_sent;
+      ended_q <= mac_sch_pmac_ended;
+      for (int i = 0; i < FRAMES; i++) begin
+        if (i + int'(retire) < FRAMES) begin
+          frames_q[i] <= frames_q[i+int'(retire)];
         end
-        level = level - 1'b1;
       end
-      if (push && (level < ($clog2(FRAMES) + 1)'(FRAMES))) begin
-        frames_q[level[$clog2(FRAMES)-1:0]] <= sch_qm_deq_class;
+      if (push && (level < LEVEL_W'(FRAMES))) begin
+        frames_q[level[LEVEL_W-2:0]] <= sch_qm_deq_class;
         level = level + 1'b1;
       end
-      level_q <= level;
+      level_q <= mac_sch_pmac_flush ? '0 : level;
     end
   end
 
@@ -129,8 +139,8 @@ module arn_sch_gate_compliance_checker
   // over all of that time.
   logic progress;
 
-  assign progress = mac_sch_preempt_active && busy_q && mac_sch_pmac_busy
-                    && (mac_sch_pmac_sent > sent_q) && (level_q != '0);
+  assign progress = busy_q && mac_sch_pmac_busy && (mac_sch_pmac_ended == ended_q)
+                    && (mac_sch_pmac_sent > sent_q) && (level_q != '0) && !mac_sch_pmac_flush;
 
   a_pmac_byte_in_gate :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -139,7 +149,7 @@ module arn_sch_gate_compliance_checker
 
   a_pmac_frames_tracked :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    push |-> (level_q < ($clog2(FRAMES) + 1)'(FRAMES)) || pop)
+    push |-> (level_q - retire < LEVEL_W'(FRAMES)))
   else $error("more preemptable frames picked than the MAC can hold");
 
   c_pmac_after_close :

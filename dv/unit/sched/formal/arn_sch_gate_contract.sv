@@ -4,8 +4,9 @@
 
 // Stands in for arn_sch_gate in the gate proof, with the same ports. One
 // watched class follows a free schedule and shows it to the selection and the
-// guard hold as Egress Scheduler sections 5.5 and 5.7 state. Every other class,
-// the list hold and the open times of other classes are free in every cycle.
+// guard hold as Egress Scheduler sections 5.5 and 5.7 state. Every other class
+// is open for good, so its frames compete whenever they can, and the list
+// hold is free in every cycle.
 // Times are kept in ticks of 1/45 ns, so a core cycle is 100 ticks and a line
 // byte 36.
 module arn_sch_gate
@@ -61,7 +62,7 @@ module arn_sch_gate
   localparam int TICKS_PER_NS    = 45;
   localparam int TICKS_PER_CYCLE = 100;
   localparam int TICK_W          = 20;
-  localparam int INTERVAL_MIN    = 1700;                       // above MIN_LATENCY plus two cycles
+  localparam int INTERVAL_MIN    = 1000;                       // above MIN_LATENCY plus two cycles
   localparam int INTERVAL_MAX    = 2 ** 17 - 1;
   localparam int SINCE_MAX       = 2 ** 18;
   localparam int OPEN_NS_MAX     = 2 ** 16 - 1;
@@ -74,17 +75,13 @@ module arn_sch_gate
   logic                          free_start_open;
   logic        [TICK_W-1:0]      free_interval;
   logic        [1:0]             free_late;
-  class_mask_t                   free_open;
-  open_ns_t    [NUM_CLASSES-1:0] free_open_ns;
-  class_mask_t                   free_unlimited;
+  open_ns_t                      free_open_ns;
   logic                          free_list_hold;
 
   assign free_start_open = tb_sch_gate_formal.free_start_open;
   assign free_interval   = tb_sch_gate_formal.free_interval;
   assign free_late       = tb_sch_gate_formal.free_late;
-  assign free_open       = tb_sch_gate_formal.free_open;
   assign free_open_ns    = tb_sch_gate_formal.free_open_ns;
-  assign free_unlimited  = tb_sch_gate_formal.free_unlimited;
   assign free_list_hold  = tb_sch_gate_formal.free_list_hold;
 
   always_ff @(posedge core_clk) begin
@@ -180,7 +177,7 @@ module arn_sch_gate
                       - (TICK_W + 3)'(3 + regs_gate_config.spread) * (TICK_W + 3)'(TICKS_PER_NS)
                       + (TICK_W + 3)'(TICKS_PER_NS - 1);
 
-  assign watch_open_ns = free_open_ns[watch_class];
+  assign watch_open_ns = free_open_ns;
 
   always_comb begin
     if (core_rst_n) begin
@@ -196,13 +193,14 @@ module arn_sch_gate
   end
 
   always_comb begin
-    gate_sel_open                   = free_open;
+    gate_sel_open                   = '1;
     gate_sel_open[watch_class]      = watch_shown;
-    gate_sel_unlimited              = free_unlimited;
+    gate_sel_unlimited              = '1;
     gate_sel_unlimited[watch_class] = 1'b0;
+    gate_sel_open_ns                = '0;
+    gate_sel_open_ns[watch_class]   = watch_open_ns;
   end
 
-  assign gate_sel_open_ns = free_open_ns;
   assign gate_hold_list   = free_list_hold;
   assign gate_hold_resync = 1'b0;
 

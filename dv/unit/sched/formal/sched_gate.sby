@@ -7,9 +7,9 @@ cover_express
 bmc: mode bmc
 bmc: depth 40
 cover_hold: mode cover
-cover_hold: depth 80
+cover_hold: depth 70
 cover_express: mode cover
-cover_express: depth 60
+cover_express: depth 50
 
 [engines]
 smtbmc bitwuzla

@@ -23,15 +23,14 @@ module tb_sch_gate_formal
   input class_mask_t                   free_pmac_mask,
   input logic  [15:0]                  free_guard_band,
   input logic                          free_preempt_active,
+  input logic  [1:0]                   free_add_frag_size,
 
   // read by the gate contract
   input tclass_t                       free_watch_class,
   input logic                          free_start_open,
   input logic  [19:0]                  free_interval,
   input logic  [1:0]                   free_late,
-  input class_mask_t                   free_open,
-  input logic  [NUM_CLASSES-1:0][31:0] free_open_ns,
-  input class_mask_t                   free_unlimited,
+  input logic  [31:0]                  free_open_ns,
   input logic                          free_list_hold
 );
 
@@ -41,19 +40,19 @@ module tb_sch_gate_formal
   localparam int TICKS_PER_NS    = 45;
   localparam int TICKS_PER_CYCLE = 100;
   localparam int TICKS_PER_BYTE  = 36;
-  localparam int MIN_LATENCY_NS  = 32;
+  localparam int MIN_LATENCY_NS  = 16;
   localparam int SPREAD_NS       = 8;
   localparam int OPEN_LEAD_NS    = 16;                         // reset value
   localparam int LATENCY_TICKS   = MIN_LATENCY_NS * TICKS_PER_NS;
-  // A frame reaches the MAC from OPEN_LEAD to MIN_LATENCY + LATENCY_SPREAD
-  // after its request rises, whole cycles rounded inwards.
+  // A frame reaches the MAC so that its first byte on a free line leaves
+  // from OPEN_LEAD to MIN_LATENCY + LATENCY_SPREAD after its request rises,
+  // in whole cycles rounded inwards.
   localparam int ARRIVE_MIN      = 8;
-  localparam int ARRIVE_MAX      = 17;
+  localparam int ARRIVE_MAX      = 10;
   localparam int GRANT_MAX       = 3;
   localparam int LEN_MIN         = 60;
   localparam int LEN_MAX         = 1500;
   localparam int GUARD_MAX       = 40;
-  localparam int FRAG_MIN        = 60;                         // ADD_FRAG_SIZE 0
   localparam int PREAMBLE_BYTES  = 8;
   localparam int TRAILER_BYTES   = 16;                         // check and gap
   localparam int GAP_BYTES       = 12;
@@ -104,6 +103,8 @@ module tb_sch_gate_formal
   class_mask_t               pmac_mask;
   logic [15:0]               guard_band;
   logic                      preempt_active;
+  logic [1:0]                add_frag_size;
+  frame_len_t                fragment_min;
 
   always_ff @(posedge core_clk) begin
     core_rst_n <= 1'b1;
@@ -115,8 +116,12 @@ module tb_sch_gate_formal
       pmac_mask      <= free_pmac_mask;
       guard_band     <= free_guard_band;
       preempt_active <= free_preempt_active;
+      add_frag_size  <= free_add_frag_size;
     end
   end
+
+  // 64 x (1 + ADD_FRAG_SIZE) - 4 data bytes
+  assign fragment_min = frame_len_t'({add_frag_size, 6'd0}) + frame_len_t'(60);
 
   always_comb begin
     if (!core_rst_n) begin
@@ -173,6 +178,7 @@ module tb_sch_gate_formal
   logic       [1:0]             bm_sch_job_done;
   logic                         mac_sch_pmac_busy;
   frame_len_t                   mac_sch_pmac_sent;
+  pmac_ended_t                  mac_sch_pmac_ended;
   logic                         sch_mac_hold;
   class_mask_t                  sch_mgmt_sdu_drop;
 
@@ -193,6 +199,9 @@ module tb_sch_gate_formal
     .mac_sch_preempt_active (preempt_active),
     .mac_sch_pmac_busy      (mac_sch_pmac_busy),
     .mac_sch_pmac_sent      (mac_sch_pmac_sent),
+    .mac_sch_pmac_ended     (mac_sch_pmac_ended),
+    .mac_sch_add_frag_size  (add_frag_size),
+    .mac_sch_pmac_flush     (1'b0),
     .sch_mac_hold           (sch_mac_hold),
     .sch_mgmt_sdu_drop      (sch_mgmt_sdu_drop),
     .mgmt_sch_req           (mgmt_sch_req),
@@ -416,8 +425,8 @@ module tb_sch_gate_formal
         // a cut in place of the next data byte
         if ((l.kind == LINE_PMAC) && (l.part == PART_DATA) && !l.pmac_whole
             && (l.pmac_sent[2:0] == 3'd0)
-            && (l.pmac_sent - l.pmac_start >= frame_len_t'(FRAG_MIN))
-            && (l.pmac_len - l.pmac_sent >= frame_len_t'(FRAG_MIN))
+            && (l.pmac_sent - l.pmac_start >= fragment_min)
+            && (l.pmac_len - l.pmac_sent >= fragment_min)
             && (mac_hold || express_here)) begin
           l.part   = PART_TRAILER;
           l.left   = LEN_W'(TRAILER_BYTES);
@@ -479,18 +488,27 @@ module tb_sch_gate_formal
   // ---------------------------------------------------------------------------
   // Progress report
   // ---------------------------------------------------------------------------
-  // busy and sent equal the values at the pins of some earlier cycle, at most
-  // 64 ns back, and that cycle never moves backwards.
-  logic       [REPORT_LAG_MAX:0] busy_history_q;
-  frame_len_t [REPORT_LAG_MAX:0] sent_history_q;
-  logic       [4:0]              report_lag_q;
+  // busy, sent and the ended count equal the values at the pins of some
+  // earlier cycle, at most 64 ns back, and that cycle never moves backwards.
+  logic        [REPORT_LAG_MAX:0] busy_history_q;
+  frame_len_t  [REPORT_LAG_MAX:0] sent_history_q;
+  pmac_ended_t [REPORT_LAG_MAX:0] ended_history_q;
+  pmac_ended_t                    ended_q;
+  pmac_ended_t                    ended_next;
+  logic        [4:0]              report_lag_q;
+
+  assign ended_next = ended_q + pmac_ended_t'(line_q.pmac_open && !line_next.pmac_open);
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      busy_history_q <= '0;
-      sent_history_q <= '0;
-      report_lag_q   <= '0;
+      busy_history_q  <= '0;
+      sent_history_q  <= '0;
+      ended_history_q <= '0;
+      ended_q         <= '0;
+      report_lag_q    <= '0;
     end else begin
+      ended_q         <= ended_next;
+      ended_history_q <= {ended_history_q[REPORT_LAG_MAX-1:0], ended_next};
       busy_history_q <= {busy_history_q[REPORT_LAG_MAX-1:0], line_next.pmac_open};
       sent_history_q <= {sent_history_q[REPORT_LAG_MAX-1:0],
                          line_next.pmac_open ? line_next.pmac_sent : frame_len_t'(0)};
@@ -506,7 +524,8 @@ module tb_sch_gate_formal
   end
 
   assign mac_sch_pmac_busy = busy_history_q[report_lag_q];
-  assign mac_sch_pmac_sent = sent_history_q[report_lag_q];
+  assign mac_sch_pmac_sent  = sent_history_q[report_lag_q];
+  assign mac_sch_pmac_ended = ended_history_q[report_lag_q];
 
   // ---------------------------------------------------------------------------
   // Gate of the watched class at the pins, T(n) = E(n) - MIN_LATENCY
@@ -525,6 +544,8 @@ module tb_sch_gate_formal
     assume (pmac_mask == class_mask_t'(1 << watch_class));
     assume (preempt_active);
     assume (guard_band == '0);
+    assume (add_frag_size == '0);
+    assume (free_head_len[watch_class] <= frame_len_t'(200));
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (c != int'(watch_class)) begin
         assume (!free_head_valid[c]);
@@ -535,6 +556,7 @@ module tb_sch_gate_formal
 `ifdef ARN_FORMAL_COVER_EXPRESS
   always_comb begin
     assume (!pmac_mask[watch_class]);
+    assume (free_head_len[watch_class] <= frame_len_t'(100));
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (c != int'(watch_class)) begin
         assume (!free_head_valid[c]);
@@ -625,7 +647,8 @@ module tb_sch_gate_formal
 `endif
 
   // An express frame of the watched class whose last check byte leaves less
-  // than 3 ns before the close.
+  // than 16 ns before the close. Its gap, 9.6 ns, and the latency terms that
+  // the fit leaves out make up the rest.
 `ifdef ARN_FORMAL_COVER_EXPRESS
   logic express_at_close;
 
@@ -633,7 +656,7 @@ module tb_sch_gate_formal
     express_at_close = 1'b0;
     for (int j = 0; j < SLOTS - 1; j++) begin
       if (slot_counted[j] && (slot_class[j] == watch_class) && !slot_counted[j+1] && pin_open
-          && (22'(phase_q) + 22'((j + 1) * TICKS_PER_BYTE) + 22'(3 * TICKS_PER_NS) > pin_remain)) begin
+          && (22'(phase_q) + 22'((j + 1) * TICKS_PER_BYTE) + 22'(16 * TICKS_PER_NS) > pin_remain)) begin
         express_at_close = 1'b1;
       end
     end
