@@ -89,9 +89,10 @@ bind arn_egress_scheduler arn_sch_gate_compliance_checker u_gate_compliance_chec
   .sch_qm_deq_pmac        (sch_qm_deq_pmac),
   .sch_qm_deq_discard     (sch_qm_deq_discard),
   .qm_sch_deq_ready       (qm_sch_deq_ready),
-  .mac_sch_preempt_active (mac_sch_preempt_active),
   .mac_sch_pmac_busy      (mac_sch_pmac_busy),
-  .mac_sch_pmac_sent      (mac_sch_pmac_sent)
+  .mac_sch_pmac_sent      (mac_sch_pmac_sent),
+  .mac_sch_pmac_ended     (mac_sch_pmac_ended),
+  .mac_sch_pmac_flush     (mac_sch_pmac_flush)
 );
 
 bind arn_switch arn_sch_latency_probe u_sch_latency_probe (
