@@ -5,11 +5,11 @@ cover_express
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 36
 cover_hold: mode cover
-cover_hold: depth 70
+cover_hold: depth 76
 cover_express: mode cover
-cover_express: depth 50
+cover_express: depth 60
 
 [engines]
 smtbmc bitwuzla

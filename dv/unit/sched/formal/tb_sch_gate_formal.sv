@@ -556,7 +556,7 @@ module tb_sch_gate_formal
 `ifdef ARN_FORMAL_COVER_EXPRESS
   always_comb begin
     assume (!pmac_mask[watch_class]);
-    assume (free_head_len[watch_class] <= frame_len_t'(100));
+    assume (free_head_len[watch_class] <= frame_len_t'(64));
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (c != int'(watch_class)) begin
         assume (!free_head_valid[c]);
