@@ -831,6 +831,134 @@ high, that the guard hold equals the rule of section 7.2 four cycles late, that
 every preemptable pick finds room in its FIFO, that the gates are closed during a resynchronisation, and that
 the search and the sweep end in bounded time.
 
+``arn_sch_gate_compliance_checker`` is bound into every port scheduler. It
+keeps its own list of preemptable picks, finds the frame of each progress
+report from its ended count, and records when the gate state register of
+each class closes. It asserts that ``mac_sch_pmac_sent`` of a frame never
+grows while the gate of its class has been closed at the pins since before
+the report lag of 64 ns (``a_pmac_byte_in_gate``), taking the pins to close
+``MIN_LATENCY`` after the register. It forgets every close while no list
+runs, during a resynchronisation and at a time step, because the gates then
+change without the lead. Express bytes leave no trace at the scheduler's
+ports, so the express half of the rule is checked only by the proof below
+and by the pin monitors of the top-level tests.
+
+10.1 Gate compliance proof
+--------------------------
+
+A SymbiYosys harness in ``dv/unit/sched/formal`` checks that no byte of a
+class reaches the pins while the gate of that class is closed, with express
+traffic unconstrained (DR-3). It runs the scheduler RTL of one port
+(``arn_egress_scheduler`` with its registers, selection, shapers and guard
+hold) and replaces the gate control engine by a model of its contract
+(``arn_sch_gate_contract.sv``, a module of the same name and ports). The
+list RAMs, the commit and the cycle start search are therefore not part of
+the proof. They are covered by the gate cases of ``make unit-sched``, which
+check the engine against the schedule.
+
+The contract follows one watched class, chosen freely at reset, through a
+free schedule. Its transitions are at least 1,000 ticks (22.2 ns) apart,
+where a tick is 1/45 ns, so that a core cycle is 100 ticks and a line byte
+36. The model derives from that schedule what section 5.5 and 5.7 allow the
+engine to show:
+
+* a close in the cycle after ``E(n)`` reaches it,
+* an opening once ``MIN_LATENCY - OPEN_LEAD`` has passed since ``E(n)``
+  reached it, or up to three cycles later,
+* any open time up to ``close - E(n - 1) - 3 ns - LATENCY_SPREAD``, plus
+  one nanosecond for the whole nanoseconds of the time base, and never an
+  unlimited one.
+
+Every other class is open for good with an unlimited open time, so its
+frames compete with those of the watched class whenever they can. The list
+hold is free in every cycle, so the guard hold alone must protect the
+watched class. Resynchronisation is not modelled.
+
+The environment is written from the interface documents. Its terms are
+given in the following table.
+
+======================== =====================================================
+Part                     Model
+======================== =====================================================
+Registers                Written through the register port after reset:
+                         PMAC_MASK and GUARD_BAND (0 to 40 bytes) free,
+                         MIN_LATENCY 16 ns and LATENCY_SPREAD 8 ns. The other
+                         registers keep their reset values (OPEN_LEAD 16 ns,
+                         HOLD_ADVANCE 180 ns, all classes strict)
+Queue heads              Any class, 60 to 1,500 bytes, from the end of the
+                         register writes. A head stays until granted, is
+                         absent for two cycles after its grant (Queue Manager
+                         section 5), and a request is granted within three
+                         cycles
+Path to the MAC          A frame reaches the MAC 8 to 10 cycles after its
+                         request rises, so that on a free line its first byte
+                         leaves OPEN_LEAD to MIN_LATENCY + LATENCY_SPREAD
+                         after the request, and ``bm_sch_job_done`` pulses
+                         then. Frames of a channel arrive in order
+Line                     25 byte slots in 9 cycles (10 Gb/s at 450 MHz). An
+                         mPacket is 8 bytes of preamble, its data, 4 check
+                         bytes and a 12-byte gap, and only the gap belongs to
+                         no class
+Merge sublayer           Port MAC section 3.5: express first, a preemptable
+                         frame cut only at the permitted points of section
+                         3.5.4 for a free ADD_FRAG_SIZE, no preemptable start
+                         or resumption while hold is seen. A frame is sent
+                         whole while preemption is not active, which is free
+                         and constant
+Hold at the MAC          ``sch_mac_hold`` seen 5 to 15 cycles late, the lag
+                         growing by at most one cycle a cycle
+Progress report          busy, sent and the ended count as one snapshot of
+                         the pins 0 to 28 cycles (64 ns) back, the snapshot
+                         time never moving backwards
+======================== =====================================================
+
+The property is checked in every byte slot: a slot of a frame of the watched
+class, from its preamble to its last check byte, must lie wholly inside an
+open interval of its gate at the pins, which is the schedule moved back by
+MIN_LATENCY. The harness also asserts that the register writes took effect
+and that the MAC model never holds more than four frames of a channel.
+
+The tasks are listed in the following table. Each is run with
+``make formal-sched.sched_gate.<task>`` and uses ``smtbmc`` with Bitwuzla.
+The checks are bounded from reset. No induction was attempted, so nothing is
+claimed beyond the depth.
+
+================= ====== ================================================== ===================
+Task              Depth  Checks                                             Result (15-minute
+                                                                            limit)
+================= ====== ================================================== ===================
+``bmc``           36     The byte property and the model limits, with all   PASS, 833 s wall
+                         traffic free                                       clock, 230 s of
+                                                                            process time
+``cover_hold``    76     A preemptable frame of the watched class is cut at FAIL, not reached
+                         a hold, stays suspended while its gate is closed   (stopped after
+                         at the pins and resumes after the next opening.    step 57)
+                         Only the watched class sends, preemption is
+                         active and ADD_FRAG_SIZE is 0
+``cover_express`` 60     The last check byte of an express frame of the     FAIL, not reached
+                         watched class leaves less than 16 ns before its    (stopped after
+                         close. Only the watched class sends, with frames   step 46)
+                         of 60 to 64 bytes
+================= ====== ================================================== ===================
+
+The results above were measured on a machine shared with other jobs, so
+the wall clock times are long against the process times. A depth of 36
+cycles is short against the traffic. The register writes end in cycle 9,
+the first request rises at about cycle 14 and its first byte leaves 8 to 10
+cycles later. The proof therefore covers the first bytes of the
+first frames after reset against a close or an opening at any point, and it
+does not follow a frame of 60 bytes (30 cycles on the line) to its end. The
+two cover tasks did not reach their scenes within the limit, so the proof is
+not shown to reach a cut at a hold, a resumption or a frame ending close to
+its gate's close. Both are listed as open in the known issues.
+
+The contract reads the latency terms of section 6.2 from the request edge.
+With that reading the fit of section 6.1, taken two cycles before the
+request, can let the wire bytes of a frame end up to about 4.7 ns after its
+close (three cycles less the 3 ns of ``open(c)``, and up to 1 ns for the
+whole nanoseconds of the time base). The gap of 12 bytes covers this, so the
+check bytes still end before the close, which is what the property asks.
+
 11 Latency Bounds of Reserved Streams
 =====================================
 
