@@ -10,6 +10,8 @@ cover_hold: mode cover
 cover_hold: depth 76
 cover_express: mode cover
 cover_express: depth 60
+cover_hold: vcd off
+cover_express: vcd off
 
 [engines]
 smtbmc bitwuzla
