@@ -927,30 +927,35 @@ claimed beyond the depth.
 Task              Depth  Checks                                             Result (15-minute
                                                                             limit)
 ================= ====== ================================================== ===================
-``bmc``           36     The byte property and the model limits, with all   PASS, 833 s wall
-                         traffic free                                       clock, 230 s of
-                                                                            process time
+``bmc``           42     The byte property and the model limits, with all   PASS, 388 s wall
+                         traffic free                                       clock
 ``cover_hold``    76     A preemptable frame of the watched class is cut at FAIL, not reached
                          a hold, stays suspended while its gate is closed   (stopped after
-                         at the pins and resumes after the next opening.    step 57)
+                         at the pins and resumes after the next opening.    step 57 of 76)
                          Only the watched class sends, preemption is
                          active and ADD_FRAG_SIZE is 0
-``cover_express`` 60     The last check byte of an express frame of the     FAIL, not reached
-                         watched class leaves less than 16 ns before its    (stopped after
-                         close. Only the watched class sends, with frames   step 46)
+``cover_express`` 60     The last check byte of an express frame of the     PASS, reached in
+                         watched class leaves less than 16 ns before its    step 50, 427 s
+                         close. Only the watched class sends, with frames   wall clock
                          of 60 to 64 bytes
 ================= ====== ================================================== ===================
 
 The results above were measured on a machine shared with other jobs, so
-the wall clock times are long against the process times. A depth of 36
-cycles is short against the traffic. The register writes end in cycle 9,
-the first request rises at about cycle 14 and its first byte leaves 8 to 10
-cycles later. The proof therefore covers the first bytes of the
-first frames after reset against a close or an opening at any point, and it
-does not follow a frame of 60 bytes (30 cycles on the line) to its end. The
-two cover tasks did not reach their scenes within the limit, so the proof is
-not shown to reach a cut at a hold, a resumption or a frame ending close to
-its gate's close. Both are listed as open in the known issues.
+the wall clock times vary with its load. A depth of 42 cycles is short
+against the traffic. The register writes end in cycle 9, the first request
+rises at about cycle 14 and its first byte leaves 8 to 10 cycles later. The
+proof therefore covers the first 20 cycles or so of line traffic after reset
+against a close or an opening at any point, and it does not follow a frame
+of 60 bytes (30 cycles on the line) to its end.
+
+The hold cover was also run with ``sby`` alone and a limit of 45 minutes. It found
+the scene unreachable within its depth of 76 cycles after 1,616 s. The scene
+needs about 70 cycles at the least (the first fragment of 64 bytes, a closed
+interval of at least 1,000 ticks, the opening shown, the four stages of the
+guard hold and the lag of the hold at the MAC), so the depth may be too
+short, or the resumption may not happen. Which of the two holds is not
+known, and the proof is not shown to reach a cut at a hold or a resumption
+after a close. That is listed as open in the known issues.
 
 The contract reads the latency terms of section 6.2 from the request edge.
 With that reading the fit of section 6.1, taken two cycles before the
@@ -958,6 +963,8 @@ request, can let the wire bytes of a frame end up to about 4.7 ns after its
 close (three cycles less the 3 ns of ``open(c)``, and up to 1 ns for the
 whole nanoseconds of the time base). The gap of 12 bytes covers this, so the
 check bytes still end before the close, which is what the property asks.
+This margin follows from the timing above and was not measured by the
+proof.
 
 11 Latency Bounds of Reserved Streams
 =====================================

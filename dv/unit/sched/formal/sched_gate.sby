@@ -5,7 +5,7 @@ cover_express
 
 [options]
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 42
 cover_hold: mode cover
 cover_hold: depth 76
 cover_express: mode cover
