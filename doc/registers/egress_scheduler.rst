@@ -948,12 +948,12 @@ proof therefore covers the first 20 cycles or so of line traffic after reset
 against a close or an opening at any point, and it does not follow a frame
 of 60 bytes (30 cycles on the line) to its end.
 
-The hold cover was also run with ``sby`` alone and a limit of 45 minutes. It found
-the scene unreachable within its depth of 76 cycles after 1,616 s. The scene
-needs about 70 cycles at the least (the first fragment of 64 bytes, a closed
-interval of at least 1,000 ticks, the opening shown, the four stages of the
-guard hold and the lag of the hold at the MAC), so the depth may be too
-short, or the resumption may not happen. Which of the two holds is not
+The hold cover was also run with ``sby`` alone and a limit of 45 minutes. It
+found the scene unreachable within its depth of 76 cycles after 1,616 s. The
+scene needs about 70 cycles at the least (the first fragment of 64 bytes, a
+closed interval of at least 1,000 ticks, the opening shown, the four stages
+of the guard hold and the lag of the hold at the MAC), so the depth may be
+too short, or the resumption may not happen. Which of the two holds is not
 known, and the proof is not shown to reach a cut at a hold or a resumption
 after a close. That is listed as open in the known issues.
 
