@@ -950,12 +950,14 @@ of 60 bytes (30 cycles on the line) to its end.
 
 The hold cover was also run with ``sby`` alone and a limit of 45 minutes. It
 found the scene unreachable within its depth of 76 cycles after 1,616 s. The
-scene needs about 70 cycles at the least (the first fragment of 64 bytes, a
-closed interval of at least 1,000 ticks, the opening shown, the four stages
-of the guard hold and the lag of the hold at the MAC), so the depth may be
-too short, or the resumption may not happen. Which of the two holds is not
-known, and the proof is not shown to reach a cut at a hold or a resumption
-after a close. That is listed as open in the known issues.
+depth is too short for it. A preemptable frame starts only while its gate
+stays open for (WIRE_OVERHEAD + GUARD_BAND) x BYTE_TIME + HOLD_ADVANCE, 199
+ns here, beyond the latency terms that ``open(c)`` leaves out, so its gate
+closes at the pins about 100 cycles after the frame may start at the
+earliest. Adding the closed interval, the opening and the release, the scene
+needs about 130 cycles. A run to that depth was not made, so the proof is
+not shown to reach a cut at a hold or a resumption after a close. That is
+listed as open in the known issues.
 
 The contract reads the latency terms of section 6.2 from the request edge.
 With that reading the fit of section 6.1, taken two cycles before the
