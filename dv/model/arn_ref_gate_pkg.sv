@@ -44,6 +44,10 @@ package arn_ref_gate_pkg;
   class arn_ref_gate;
     gate_event_t events[$];
 
+    // Times of events placed only to within a register write, such as the
+    // gates opening when GATE_ENABLED is cleared
+    longint      loose_ns[$];
+
     // First cycle start at or after the search point
     static function longint first_start(longint base_ns, longint cycle_ns, longint point_ns);
       longint cycles;
@@ -54,6 +58,7 @@ package arn_ref_gate_pkg;
 
     function void clear();
       events.delete();
+      loose_ns.delete();
     endfunction
 
     // Constant states from a time on
@@ -62,11 +67,41 @@ package arn_ref_gate_pkg;
     endfunction
 
     // Constant states from a time on, in place of the events after it
-    function void stop(longint time_ns, logic [7:0] states);
+    function void stop(longint time_ns, logic [7:0] states, bit loose = 0);
       while (events.size() > 0 && events[events.size() - 1].time_ns >= time_ns) begin
         void'(events.pop_back());
       end
       events.push_back('{time_ns: time_ns, gates: states});
+      if (loose) loose_ns.push_back(time_ns);
+    endfunction
+
+    function bit is_loose(longint time_ns);
+      foreach (loose_ns[k]) if (loose_ns[k] == time_ns) return 1;
+      return 0;
+    endfunction
+
+    // Start of the open period of a class that holds at an event, or the
+    // time of the first event when the class is open from the start
+    function longint opening_before(int index, int tclass);
+      int k = index;
+      while (k > 0 && events[k - 1].gates[tclass]) k--;
+      return events[k].time_ns;
+    endfunction
+
+    // First event after an index that closes a class, -1 when none follows
+    function longint close_after(int index, int tclass);
+      for (int k = index + 1; k < events.size(); k++) begin
+        if (!events[k].gates[tclass]) return events[k].time_ns;
+      end
+      return -1;
+    endfunction
+
+    // First event after an index that opens a class, -1 when none follows
+    function longint opening_after(int index, int tclass);
+      for (int k = index + 1; k < events.size(); k++) begin
+        if (events[k].gates[tclass]) return events[k].time_ns;
+      end
+      return -1;
     endfunction
 
     // Cycles of a list from its start. The cycle in which the change time

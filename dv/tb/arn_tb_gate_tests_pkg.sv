@@ -64,173 +64,426 @@ package arn_tb_gate_tests_pkg;
   localparam real         PTP_INCREMENT_NS      = 2.0 + 954437177.0 / 4294967296.0;
   localparam longint      PTP_INCREMENT_FIXED   = (longint'(2) << 32) + 954437177;
   localparam real         FRACTION_UNIT         = 4294967296.0;
-  localparam longint      MIN_LATENCY_NS        = 80;
   localparam real         SEARCH_LEAD_NS        = 1024.0;
 
   // One core cycle: the error of a transition is 0 or more and below it
   localparam real         TRANSITION_TARGET_NS  = PTP_INCREMENT_NS;
 
+  localparam logic [23:0] SCH_GUARD_BAND        = 24'h010;
+  localparam logic [23:0] SCH_OPER_BASE_HIGH    = 24'h244;
+  localparam logic [23:0] SCH_MIN_LATENCY       = 24'h260;
+  localparam logic [23:0] SCH_LATENCY_SPREAD    = 24'h264;
+  localparam logic [23:0] SCH_BYTE_TIME         = 24'h26C;
+  localparam logic [23:0] SCH_OPEN_LEAD         = 24'h270;
+  localparam logic [23:0] SCH_OPER_ENTRY        = 24'h1800;
+
+  // Testbench clocks: the core half period in femtoseconds and the high
+  // half of the XGMII clock, from the rising edge that launches a word to
+  // the falling edge at which the monitors sample it
+  localparam longint      CORE_HALF_FS          = 1_111_111;
+  localparam longint      XGMII_HIGH_PS         = 3_200;
+
+  // Time base edge 0 is the third rising core edge with core_rst_n high
+  localparam longint      RESET_EDGES           = 3;
+
+  // Pin times are exact to the picosecond of the simulation
+  localparam real         PIN_TOLERANCE_NS      = 0.005;
+
+  localparam logic [31:0] ONE_SECOND            = 32'd1_000_000_000;
+
+  // Guard band of the short entry lists, and the cycles a gate state read
+  // keeps the register bus after its target cycle
+  localparam int          SHORT_GUARD_BYTES     = 40;
+  localparam longint      READ_GUARD_CYCLES     = 30;
+
+  // A replacement is accepted until OperCycleTime, OperCycleTimeExtension,
+  // MIN_LATENCY and this lead before the pending change
+  localparam longint      PREPARE_LEAD_NS       = 256;
+
+  // Showing an opening after its lead and the selection that follows it
+  localparam real         OPENING_SELECT_NS     = 8.0;
+
+  // A frame is taken as queued at an opening when its last byte was
+  // received this long before it, well above the idle residence
+  localparam longint      QUEUED_BEFORE_PS      = 1_000_000;
+
   // ---------------------------------------------------------------------------
-  // Pin monitor of one gated port
+  // PTP time of a simulation time
   // ---------------------------------------------------------------------------
-  // A byte of class c at pin time t is accepted when the gate of c is open at
-  // some time in [t - LATENCY_SPREAD, t] of the schedule. The class of a frame
-  // is found from its ingress port, which is the third byte of the source.
-  class arn_gate_pin_monitor extends arn_listener;
-    arn_listener  downstream;
-    arn_ref_gate  schedule;
-    arn_tb_env    env;
-    int           port;
-    int           class_of_ingress[NUM_PORTS];
-    real          spread_ns;
-    real          tolerance_ns;
+  // The time base gives T(W) with its fraction and the edge number W in one
+  // capture. Edge 0 is the third rising core edge that samples core_rst_n
+  // high, so every later edge has a known number and an exact PTP time, and a
+  // time between two edges is interpolated over the increment.
+  class arn_gate_time_reference;
+    longint edge_number;
+    longint edge_ns;
+    longint edge_fraction;
+    longint release_cycle;
 
-    // PTP time of a simulation time
-    longint       anchor_ps;
-    real          anchor_ns;
-
-    int           frames[8];
-    longint       bytes[8];
-    int           counted;
-    int           count_limit;
-    int           preempted;
-    real          least_open_ns;
-    real          least_close_ns;
-    int           violations;
-    real          least_slack_ns;
-
-    // Frames that start at the pins before a time step are placed on the
-    // time line and the schedule that were valid before it
-    arn_ref_gate  before_schedule;
-    longint       before_until_ps;
-    longint       before_anchor_ps;
-    real          before_anchor_ns;
-
-    // Every classified frame of the port
-    longint       log_start_ps[$];
-    int           log_class[$];
-    int           log_bytes[$];
-
-    function new(arn_tb_env test_env, int gated_port, arn_listener next);
-      env            = test_env;
-      port           = gated_port;
-      downstream     = next;
-      spread_ns      = 64.0;
-      tolerance_ns   = 0.0;
-      least_slack_ns = 1.0e18;
-      least_open_ns  = 1.0e18;
-      least_close_ns = 1.0e18;
-      foreach (class_of_ingress[p]) class_of_ingress[p] = -1;
+    // Simulation time of the rising core edge counted by the testbench as
+    // its cycle count (the first rising edge is 1)
+    static function longint rise_ps(longint count);
+      return ((2 * count - 1) * CORE_HALF_FS) / 1000;
     endfunction
 
-    virtual function void ingress_done(arn_frame item);
-      downstream.ingress_done(item);
+    function longint count_of_edge(longint number);
+      return number + release_cycle + RESET_EDGES;
+    endfunction
+
+    // Testbench count of the last rising edge at or before a time
+    static function longint count_at(longint time_ps);
+      longint count = longint'((real'(time_ps) * 1000.0 / real'(CORE_HALF_FS) + 1.0) / 2.0);
+      if (count < 1) count = 1;
+      while (count > 1 && rise_ps(count) > time_ps) count--;
+      while (rise_ps(count + 1) <= time_ps) count++;
+      return count;
+    endfunction
+
+    // T(n) of time base edge n, whole nanoseconds and 32 fraction bits
+    function void edge_time(longint number, output longint ns, output longint fraction);
+      longint fixed;
+      fixed    = edge_fraction + (number - edge_number) * PTP_INCREMENT_FIXED;
+      ns       = edge_ns + (fixed >>> 32);
+      fraction = fixed & 64'hFFFF_FFFF;
     endfunction
 
     function real ptp_of(longint time_ps);
-      return anchor_ns + real'(time_ps - anchor_ps) / 1000.0 * (PTP_INCREMENT_NS / 2.222222);
+      longint count = count_at(time_ps);
+      longint ns;
+      longint fraction;
+      real    part;
+      edge_time(count - release_cycle - RESET_EDGES, ns, fraction);
+      part = real'(time_ps - rise_ps(count)) / real'(rise_ps(count + 1) - rise_ps(count));
+      return real'(ns) + real'(fraction) / FRACTION_UNIT + part * PTP_INCREMENT_NS;
     endfunction
 
-    // Slack of a byte span against the closed periods of a class, negative
-    // when a byte falls where the gate was closed for the whole spread. A
-    // closed period whose forbidden part begins after the first byte limits
-    // the end of the span, an earlier one limits its start.
-    function real slack(int tclass, real first_ns, real last_ns);
-      real least = 1.0e18;
-      for (int k = 0; k < schedule.events.size(); k++) begin
-        real closed_from;
-        real closed_until;
-        real window_from;
-        real margin;
-        if (schedule.events[k].gates[tclass]) continue;
-        if (k > 0 && !schedule.events[k - 1].gates[tclass]) continue;
-        closed_from  = real'(schedule.events[k].time_ns);
-        closed_until = 1.0e18;
-        for (int j = k + 1; j < schedule.events.size(); j++) begin
-          if (schedule.events[j].gates[tclass]) begin
-            closed_until = real'(schedule.events[j].time_ns);
-            break;
+    function longint sim_of(real ptp_ns);
+      longint ns;
+      longint fraction;
+      real    reference_ns;
+      edge_time(edge_number, ns, fraction);
+      reference_ns = real'(ns) + real'(fraction) / FRACTION_UNIT;
+      return rise_ps(count_of_edge(edge_number)) +
+             longint'((ptp_ns - reference_ns) / PTP_INCREMENT_NS * real'(2 * CORE_HALF_FS) / 1000.0);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Pin monitor of one gated port
+  // ---------------------------------------------------------------------------
+  // Every span of a class at the pins, a whole frame or one fragment, must
+  // start inside an open period of its gate and end before the close, less
+  // GUARD_BAND for a span that ends the frame. The start character is the
+  // first byte, and lane i crosses the pins 0.8 ns x i after the rising
+  // XGMII edge that launches the word. The class of a frame is found from
+  // its ingress port, which is the third byte of the source.
+  class arn_gate_pin_monitor extends arn_listener;
+    arn_listener            downstream;
+    arn_ref_gate            schedule;
+    arn_gate_time_reference reference;
+    arn_tb_env              env;
+    int                     port;
+    int                     class_of_ingress[NUM_PORTS];
+    real                    tolerance_ns;
+
+    // Gate timing registers in force
+    real                    min_latency_ns;
+    real                    spread_ns;
+    real                    open_lead_ns;
+    real                    guard_ns;
+
+    int                     frames[8];
+    longint                 bytes[8];
+    int                     counted;
+    int                     count_limit;
+    int                     preempted;
+    real                    least_open_ns;
+    real                    least_close_ns;
+    int                     violations;
+    real                    least_slack_ns;
+    int                     spans_judged;
+
+    // Frames that start at the pins before a time step are placed on the
+    // time line and the schedule that were valid before it
+    arn_ref_gate            before_schedule;
+    arn_gate_time_reference before_reference;
+    longint                 before_until_ps;
+
+    // Every classified frame of the port
+    longint                 log_start_ps[$];
+    int                     log_class[$];
+    int                     log_bytes[$];
+
+    // Start and terminate characters at the pins, from an own watch of the
+    // port, so that every fragment is placed exactly
+    bit                     watching;
+    longint                 start_pin_ps[$];
+    int                     terminate_lane[longint];
+
+    // Spans judged against the current schedule, for the opening latency
+    int                     span_class[$];
+    real                    span_start_ns[$];
+    real                    span_end_ns[$];
+    longint                 span_ingress_ps[$];
+    longint                 ingress_ps_of[int unsigned];
+    arn_listener            ingress_next[NUM_PORTS];
+
+    // First byte after an opening of a waiting class
+    int                     openings_checked;
+    int                     openings_busy;
+    real                    least_latency_ns;
+    real                    most_latency_ns;
+
+    function new(arn_tb_env test_env, int gated_port, arn_listener next);
+      env              = test_env;
+      port             = gated_port;
+      downstream       = next;
+      min_latency_ns   = 80.0;
+      spread_ns        = 64.0;
+      open_lead_ns     = 16.0;
+      tolerance_ns     = PIN_TOLERANCE_NS;
+      least_slack_ns   = 1.0e18;
+      least_open_ns    = 1.0e18;
+      least_close_ns   = 1.0e18;
+      least_latency_ns = 1.0e18;
+      most_latency_ns  = -1.0e18;
+      foreach (class_of_ingress[p]) class_of_ingress[p] = -1;
+    endfunction
+
+    task start();
+      virtual arn_tb_xgmii_if vif = arn_tb_env::xgmii_vif[port];
+      watching = 1;
+      fork
+        forever begin
+          @(negedge vif.clk);
+          if ($isunknown(vif.txc)) continue;
+          for (int lane = 0; lane < 8; lane++) begin
+            if (vif.txc[lane] && vif.txd[8*lane+:8] === XGMII_START) begin
+              start_pin_ps.push_back(longint'($time) - XGMII_HIGH_PS + 800 * lane);
+            end
+            if (vif.txc[lane] && vif.txd[8*lane+:8] === XGMII_TERMINATE) begin
+              terminate_lane[longint'($time)] = lane;
+            end
           end
         end
-        window_from = closed_from + spread_ns;
-        if (window_from >= closed_until) continue;
-        if (window_from > first_ns) begin
-          margin = window_from - last_ns;
-          if (margin < least_close_ns) least_close_ns = margin;
-        end else begin
-          margin = first_ns - closed_until;
-          if (margin < least_open_ns) least_open_ns = margin;
-        end
-        if (margin < least) least = margin;
+      join_none
+    endtask
+
+    // Arrival times of the frames of an ingress port, passed on to the
+    // listener the port had before
+    function void listen_ingress(int ingress);
+      ingress_next[ingress]         = env.drivers[ingress].listener;
+      env.drivers[ingress].listener = this;
+    endfunction
+
+    virtual function void ingress_done(arn_frame item);
+      ingress_ps_of[item.id] = $time;
+      if (item.ingress_port >= 0 && item.ingress_port < NUM_PORTS &&
+          ingress_next[item.ingress_port] != null) begin
+        ingress_next[item.ingress_port].ingress_done(item);
+      end else begin
+        downstream.ingress_done(item);
       end
-      return least;
+    endfunction
+
+    function real ptp_of(longint time_ps);
+      return reference.ptp_of(time_ps);
+    endfunction
+
+    // Frame number carried in the first payload bytes, after a tag if any
+    function longint ingress_of(arn_observed item);
+      int          offset = (item.data[12] == 8'h81 && item.data[13] == 8'h00) ? 18 : 14;
+      int unsigned id;
+      if (item.data.size() < offset + 4) return -1;
+      id = {item.data[offset], item.data[offset+1], item.data[offset+2], item.data[offset+3]};
+      return ingress_ps_of.exists(id) ? ingress_ps_of[id] : -1;
+    endfunction
+
+    // Pin time of the terminate character that a word at a time holds,
+    // which is where the last byte before it ends
+    function longint terminate_pin_ps(longint word_ps);
+      virtual arn_tb_xgmii_if vif = arn_tb_env::xgmii_vif[port];
+      if (!watching) return -1;
+
+      // The monitor may report a frame before the watch has taken the word
+      // of the same falling edge, so that word is read from the bus.
+      if (!terminate_lane.exists(word_ps) && word_ps == longint'($time)) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          if (vif.txc[lane] && vif.txd[8*lane+:8] === XGMII_TERMINATE) terminate_lane[word_ps] = lane;
+        end
+      end
+      if (!terminate_lane.exists(word_ps)) return -1;
+      return word_ps - XGMII_HIGH_PS + 800 * terminate_lane[word_ps];
+    endfunction
+
+    // Latest start character before a time
+    function longint start_before_ps(longint time_ps);
+      for (int k = start_pin_ps.size() - 1; k >= 0; k--) begin
+        if (start_pin_ps[k] < time_ps) return start_pin_ps[k];
+      end
+      return -1;
+    endfunction
+
+    // One span of a class against the schedule. The opening error is the
+    // opening less the first byte and the closing error the last byte less
+    // the close (less the guard band for the end of a frame), so both are 0
+    // or less when the span keeps to its gate.
+    function void judge(arn_ref_gate plan, int tclass, real first_ns, real last_ns, bit guarded,
+                        string what);
+      int     index = plan.index_at(first_ns);
+      real    open_error;
+      real    close_error;
+      longint close_ns;
+      spans_judged++;
+      if (index < 0) begin
+        open_error  = -1.0e18;
+        close_error = -1.0e18;
+      end else if (!plan.events[index].gates[tclass]) begin
+        longint next_ns = plan.opening_after(index, tclass);
+        open_error  = next_ns < 0 ? 1.0e18 : real'(next_ns) - first_ns;
+        close_error = -1.0e18;
+      end else begin
+        open_error  = real'(plan.opening_before(index, tclass)) - first_ns;
+        close_ns    = plan.close_after(index, tclass);
+        close_error = close_ns < 0 ? -1.0e18 :
+                      last_ns - (real'(close_ns) - (guarded ? guard_ns : 0.0));
+      end
+      if (-open_error < least_open_ns) least_open_ns = -open_error;
+      if (-close_error < least_close_ns) least_close_ns = -close_error;
+      if (-open_error < least_slack_ns) least_slack_ns = -open_error;
+      if (-close_error < least_slack_ns) least_slack_ns = -close_error;
+      if (open_error > tolerance_ns || close_error > tolerance_ns) begin
+        violations++;
+        env.error($sformatf("port %0d class %0d %s at %0.3f to %0.3f ns: %0.3f ns before its opening, %0.3f ns past its close%s",
+                            port, tclass, what, first_ns, last_ns, open_error, close_error,
+                            guarded ? " and guard band" : ""));
+      end
     endfunction
 
     virtual function void egress_frame(arn_observed item);
-      if (item.port == port && item.data.size() > 8 && counted < count_limit) begin
-        int ingress = item.data[8];
-        if (ingress < NUM_PORTS && class_of_ingress[ingress] >= 0) begin
-          bytes[class_of_ingress[ingress]] += item.data.size();
-          counted++;
-        end
+      int tclass = -1;
+      if (item.port == port && item.data.size() > 8 && item.data[8] < NUM_PORTS) begin
+        tclass = class_of_ingress[item.data[8]];
       end
-      if (item.port == port && item.data.size() > 8) begin
-        int ingress = item.data[8];
-        if (ingress < NUM_PORTS && class_of_ingress[ingress] >= 0) begin
-          log_start_ps.push_back(item.start_ps);
-          log_class.push_back(class_of_ingress[ingress]);
-          log_bytes.push_back(item.data.size());
-        end
+      if (tclass >= 0 && counted < count_limit) begin
+        bytes[tclass] += item.data.size();
+        counted++;
       end
-      if (item.port == port && item.data.size() > 8 && schedule != null) begin
-        int          ingress = item.data[8];
-        int          tclass  = ingress < NUM_PORTS ? class_of_ingress[ingress] : -1;
-        real         first_ns;
-        real         last_ns;
-        real         margin;
-        arn_ref_gate after_schedule;
-        longint      after_anchor_ps;
-        real         after_anchor_ns;
-        after_schedule  = schedule;
-        after_anchor_ps = anchor_ps;
-        after_anchor_ns = anchor_ns;
+      if (tclass >= 0) begin
+        log_start_ps.push_back(item.start_ps);
+        log_class.push_back(tclass);
+        log_bytes.push_back(item.data.size());
+      end
+      if (tclass >= 0 && schedule != null) begin
+        arn_ref_gate            plan       = schedule;
+        arn_gate_time_reference time_line  = reference;
+        longint                 ingress_ps = ingress_of(item);
+        longint                 first_ps;
         if (before_schedule != null && item.start_ps < before_until_ps) begin
-          schedule  = before_schedule;
-          anchor_ps = before_anchor_ps;
-          anchor_ns = before_anchor_ns;
+          plan      = before_schedule;
+          time_line = before_reference;
         end
-        if (tclass >= 0) begin
-          first_ns = ptp_of(item.start_ps);
-          last_ns  = ptp_of(item.end_ps);
-          // fragments of a preempted frame, each ending at its terminate
-          if (item.cuts.size() == 0 || item.fragment_end_ps.size() != item.cuts.size() + 1) begin
-            margin = slack(tclass, first_ns, last_ns);
-          end else begin
-            margin = 1.0e18;
-            foreach (item.fragment_end_ps[k]) begin
-              int  from_byte = k == 0 ? 0 : item.cuts[k - 1];
-              int  to_byte   = k < item.cuts.size() ? item.cuts[k] : item.data.size();
-              real end_ns    = ptp_of(item.fragment_end_ps[k]);
-              real start_ns  = k == 0 ? first_ns : end_ns - real'(to_byte - from_byte) * 0.8;
-              real part      = slack(tclass, start_ns, end_ns);
-              if (part < margin) margin = part;
+        first_ps = item.start_ps - XGMII_HIGH_PS + 800 * item.start_lane;
+        if (item.cuts.size() == 0) begin
+          real first_ns = time_line.ptp_of(first_ps);
+          real last_ns  = time_line.ptp_of(first_ps + 800 * (8 + item.data.size()));
+          judge(plan, tclass, first_ns, last_ns, 1, $sformatf("frame of %0d bytes", item.data.size()));
+          if (plan == schedule) add_span(tclass, first_ns, last_ns, ingress_ps);
+        end else if (item.fragment_end_ps.size() != item.cuts.size() + 1) begin
+          env.error($sformatf("port %0d class %0d frame with %0d cuts and %0d fragment ends cannot be placed",
+                              port, tclass, item.cuts.size(), item.fragment_end_ps.size()));
+        end else begin
+          foreach (item.fragment_end_ps[k]) begin
+            longint end_ps   = terminate_pin_ps(item.fragment_end_ps[k]);
+            longint begin_ps = k == 0 ? first_ps : start_before_ps(end_ps);
+            if (end_ps < 0 || begin_ps < 0) begin
+              env.error($sformatf("port %0d class %0d fragment %0d not found among the characters at the pins (watch %0d)",
+                                  port, tclass, k, watching));
+            end else begin
+              real first_ns = time_line.ptp_of(begin_ps);
+              real last_ns  = time_line.ptp_of(end_ps);
+              judge(plan, tclass, first_ns, last_ns, k == item.cuts.size(),
+                    $sformatf("fragment %0d of a %0d-byte frame", k, item.data.size()));
+              if (plan == schedule) add_span(tclass, first_ns, last_ns, ingress_ps);
             end
-            preempted++;
           end
-          frames[tclass]++;
-          if (margin < least_slack_ns) least_slack_ns = margin;
-          if (margin < -tolerance_ns) begin
-            violations++;
-            env.error($sformatf("port %0d class %0d frame of %0d bytes at %0.1f to %0.1f ns (%0d cuts, %0d fragment ends) crosses a closed gate by %0.1f ns",
-                                port, tclass, item.data.size(), first_ns, last_ns, item.cuts.size(),
-                                item.fragment_end_ps.size(), -margin));
-          end
+          preempted++;
         end
-        schedule  = after_schedule;
-        anchor_ps = after_anchor_ps;
-        anchor_ns = after_anchor_ns;
+        frames[tclass]++;
       end
       downstream.egress_frame(item);
+    endfunction
+
+    function void add_span(int tclass, real first_ns, real last_ns, longint ingress_ps);
+      span_class.push_back(tclass);
+      span_start_ns.push_back(first_ns);
+      span_end_ns.push_back(last_ns);
+      span_ingress_ps.push_back(ingress_ps);
+    endfunction
+
+    // The first span of a class in each window that opens it alone, when
+    // its frame was queued before the opening and no other span is on the
+    // line, starts within MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD + 8 ns of
+    // the opening (Egress Scheduler, sections 6.2 and 11.4).
+    function void check_openings();
+      real bound = min_latency_ns + spread_ns - open_lead_ns + OPENING_SELECT_NS;
+      if (schedule == null) return;
+      for (int k = 1; k < schedule.events.size(); k++) begin
+        for (int tclass = 0; tclass < 8; tclass++) begin
+          real    open_ns;
+          longint close_ns;
+          int     first;
+          bit     busy;
+          bit     alone;
+          if (!schedule.events[k].gates[tclass] || schedule.events[k - 1].gates[tclass]) continue;
+          if (schedule.is_loose(schedule.events[k].time_ns)) continue;
+          alone = 1;
+          foreach (class_of_ingress[p]) begin
+            if (class_of_ingress[p] >= 0 && class_of_ingress[p] != tclass &&
+                schedule.events[k].gates[class_of_ingress[p]]) alone = 0;
+          end
+          if (!alone) continue;
+          open_ns  = real'(schedule.events[k].time_ns);
+          close_ns = schedule.close_after(k, tclass);
+          first    = -1;
+          foreach (span_start_ns[s]) begin
+            if (span_class[s] == tclass && span_start_ns[s] >= open_ns - 1.0 &&
+                (close_ns < 0 || span_start_ns[s] < real'(close_ns)) &&
+                (first < 0 || span_start_ns[s] < span_start_ns[first])) first = s;
+          end
+          if (first < 0 || span_ingress_ps[first] < 0) continue;
+          if (span_ingress_ps[first] > reference.sim_of(open_ns) - QUEUED_BEFORE_PS) continue;
+          busy = 0;
+          foreach (span_start_ns[s]) begin
+            if (s != first && span_end_ns[s] > open_ns - 1.0 &&
+                span_start_ns[s] < span_start_ns[first]) busy = 1;
+          end
+          if (busy) begin
+            openings_busy++;
+            continue;
+          end
+          openings_checked++;
+          if (span_start_ns[first] - open_ns < least_latency_ns) begin
+            least_latency_ns = span_start_ns[first] - open_ns;
+          end
+          if (span_start_ns[first] - open_ns > most_latency_ns) begin
+            most_latency_ns = span_start_ns[first] - open_ns;
+          end
+          if (span_start_ns[first] - open_ns > bound + tolerance_ns) begin
+            env.error($sformatf("port %0d class %0d waiting at the opening at %0d ns starts %0.3f ns after it, bound %0.1f ns",
+                                port, tclass, schedule.events[k].time_ns,
+                                span_start_ns[first] - open_ns, bound));
+          end
+        end
+      end
+    endfunction
+
+    function void report(string test);
+      check_openings();
+      $display("FIGURE %s pins: worst opening error %0.3f ns, worst closing error %0.3f ns with a guard band of %0.1f ns, limit %0.3f ns, %0d spans; first byte %0.1f to %0.1f ns after %0d openings of a waiting class (%0d with the line busy), bound %0.1f ns (make top-default.%s)",
+               test, -least_open_ns, -least_close_ns, guard_ns, tolerance_ns, spans_judged,
+               least_latency_ns, most_latency_ns, openings_checked, openings_busy,
+               min_latency_ns + spread_ns - open_lead_ns + OPENING_SELECT_NS, test);
     endfunction
 
     // Wire bits of a class from the frames that start in [from_ps, until_ps),
@@ -279,6 +532,9 @@ package arn_tb_gate_tests_pkg;
     longint      exact_fraction;
     longint      sample_offset;
     bit          offset_known;
+
+    // MIN_LATENCY in force, read with every calibration
+    longint      min_latency_ns;
 
     int          transitions;
     int          decision_samples;
@@ -336,6 +592,7 @@ package arn_tb_gate_tests_pkg;
       longint      cycle;
       longint      guess;
       longint      found;
+      longint      edge_count;
       env.wait_cycles(16);
 
       // time base capture
@@ -349,6 +606,15 @@ package arn_tb_gate_tests_pkg;
       exact_ns       = (longint'(high[15:0]) << 32 | longint'(low)) * NS_PER_SECOND +
                        longint'(nanoseconds[29:0]);
       exact_fraction = longint'(fraction);
+
+      // The captured edge lies between the read handshake and its answer
+      edge_count = exact_cycle + env.core_release_cycle + RESET_EDGES;
+      check(edge_count > cycle && edge_count <= cycle + read_cycles,
+            $sformatf("time base capture of edge %0d is testbench edge %0d, outside the read at %0d to %0d",
+                      exact_cycle, edge_count, cycle + 1, cycle + read_cycles));
+
+      read_sch(SCH_MIN_LATENCY, count_low);
+      min_latency_ns = longint'(count_low[15:0]);
 
       // scheduler capture
       timed_read(block + SCH_CURRENT_HIGH, high, cycle);
@@ -411,8 +677,8 @@ package arn_tb_gate_tests_pkg;
     // First read handshake cycle whose sample has E = T + MIN_LATENCY at or
     // after a time
     function longint decision_cycle(longint time_ns);
-      longint cycle = cycle_of(real'(time_ns - MIN_LATENCY_NS)) - 3;
-      while (ptp_ns_at(cycle) + MIN_LATENCY_NS < time_ns) cycle++;
+      longint cycle = cycle_of(real'(time_ns - min_latency_ns)) - 3;
+      while (ptp_ns_at(cycle) + min_latency_ns < time_ns) cycle++;
       return cycle;
     endfunction
 
@@ -486,7 +752,7 @@ package arn_tb_gate_tests_pkg;
       longint      cycle;
       real         at_ns;
       int          first;
-      first = schedule.index_at(ptp_at(env.cycles() + 40) + real'(MIN_LATENCY_NS)) + 1;
+      first = schedule.index_at(ptp_at(env.cycles() + 40) + real'(min_latency_ns)) + 1;
       for (int k = (first < 1 ? 1 : first); k < schedule.events.size(); k++) begin
         real    boundary = real'(schedule.events[k].time_ns);
         longint target;
@@ -503,7 +769,7 @@ package arn_tb_gate_tests_pkg;
         end
         env.wait_cycles(int'(target - env.cycles() - 1));
         timed_read(block + SCH_OPER_GATE_STATES, value, cycle);
-        at_ns = ptp_at(cycle) + real'(MIN_LATENCY_NS);
+        at_ns = ptp_at(cycle) + real'(min_latency_ns);
         if (at_ns >= skip_from_ns && at_ns < skip_until_ns) continue;
         compare(cycle, value[7:0]);
       end
@@ -517,8 +783,8 @@ package arn_tb_gate_tests_pkg;
       longint decision_ns;
       real    at_ns;
       logic   [7:0] expected;
-      decision_ns = ptp_ns_at(cycle - 1) + MIN_LATENCY_NS;
-      at_ns       = ptp_at(cycle) + real'(MIN_LATENCY_NS);
+      decision_ns = ptp_ns_at(cycle - 1) + min_latency_ns;
+      at_ns       = ptp_at(cycle) + real'(min_latency_ns);
       expected    = schedule.state_at(real'(decision_ns));
       transitions++;
       if (seen == expected) begin
@@ -554,8 +820,8 @@ package arn_tb_gate_tests_pkg;
       calibrate();
 
       // The step lands between the write and the calibration read
-      low_point  = ptp_at(write_cycle) + MIN_LATENCY_NS + SEARCH_LEAD_NS;
-      high_point = ptp_at(anchor_cycle) + MIN_LATENCY_NS + SEARCH_LEAD_NS;
+      low_point  = ptp_at(write_cycle) + min_latency_ns + SEARCH_LEAD_NS;
+      high_point = ptp_at(anchor_cycle) + min_latency_ns + SEARCH_LEAD_NS;
       start_low  = arn_ref_gate::first_start(list.base_ns, list.cycle_time, longint'(low_point));
       start_high = arn_ref_gate::first_start(list.base_ns, list.cycle_time,
                                              longint'(high_point) + 1);
@@ -641,13 +907,27 @@ package arn_tb_gate_tests_pkg;
       super.new(test_env, 1_500_000);
     endfunction
 
-    // The capture lies between the address handshake and the read data, so
-    // the pin time is taken at the middle and the rest is tolerance.
-    function void anchor_pins();
-      pins.anchor_ps    = anchor_ps + 1111 + read_cycles * 2222 / 2;
-      pins.anchor_ns    = real'(anchor_ns) + 0.5;
-      pins.tolerance_ns = real'(read_cycles) * PTP_INCREMENT_NS / 2.0 + 1.0;
-    endfunction
+    // Exact time line of the pins from the last time base capture, and the
+    // gate timing registers in force
+    task anchor_pins();
+      logic [31:0] value;
+      real         byte_ns;
+      pins.reference               = new();
+      pins.reference.edge_number   = exact_cycle;
+      pins.reference.edge_ns       = exact_ns;
+      pins.reference.edge_fraction = exact_fraction;
+      pins.reference.release_cycle = env.core_release_cycle;
+      read_sch(SCH_MIN_LATENCY, value);
+      pins.min_latency_ns = real'(value[15:0]);
+      read_sch(SCH_LATENCY_SPREAD, value);
+      pins.spread_ns = real'(value[15:0]);
+      read_sch(SCH_OPEN_LEAD, value);
+      pins.open_lead_ns = real'(value[15:0]);
+      read_sch(SCH_BYTE_TIME, value);
+      byte_ns = real'(value[19:0]) / 65536.0;
+      read_sch(SCH_GUARD_BAND, value);
+      pins.guard_ns = real'(value[15:0]) * byte_ns;
+    endtask
 
     // One frame from an ingress port to the gated port, ready after a delay
     function arn_frame send_one(int ingress, int size, longint delay_ps);
@@ -691,6 +971,9 @@ package arn_tb_gate_tests_pkg;
       pins.class_of_ingress[express] = 7;
       pins.class_of_ingress[other]   = 2;
       env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       first = new();
@@ -734,6 +1017,7 @@ package arn_tb_gate_tests_pkg;
       $display("FIGURE gate_guard_swap least slack %0.1f ns before the close and %0.1f ns after the opening, %0.1f ns spread, tolerance %0.1f ns, %0d frames (make top-default.gate_guard_swap)",
                pins.least_close_ns, pins.least_open_ns, pins.spread_ns, pins.tolerance_ns,
                pins.frames[7] + pins.frames[2]);
+      pins.report("gate_guard_swap");
       write_sch(SCH_GATE_ENABLED, 0);
     endtask
   endclass
@@ -773,6 +1057,9 @@ package arn_tb_gate_tests_pkg;
       pins.class_of_ingress[express] = 7;
       pins.class_of_ingress[other]   = 2;
       env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       list = new();
@@ -815,6 +1102,7 @@ package arn_tb_gate_tests_pkg;
       $display("FIGURE gate_hold least slack %0.1f ns before the close and %0.1f ns after the opening, %0.1f ns spread, tolerance %0.1f ns, %0d frames, %0d preempted (make top-default.gate_hold)",
                pins.least_close_ns, pins.least_open_ns, pins.spread_ns, pins.tolerance_ns,
                pins.frames[7] + pins.frames[2], pins.preempted);
+      pins.report("gate_hold");
       write_sch(SCH_GATE_ENABLED, 0);
     endtask
   endclass
@@ -840,11 +1128,11 @@ package arn_tb_gate_tests_pkg;
       longint high_start;
       logic [31:0] status;
       low_start = arn_ref_gate::first_start(list.base_ns, list.cycle_time,
-                                            longint'(ptp_at(env.cycles()) + MIN_LATENCY_NS +
+                                            longint'(ptp_at(env.cycles()) + min_latency_ns +
                                                      SEARCH_LEAD_NS));
       commit(-1, -1, 0);
       high_start = arn_ref_gate::first_start(list.base_ns, list.cycle_time,
-                                             longint'(ptp_at(env.cycles()) + MIN_LATENCY_NS +
+                                             longint'(ptp_at(env.cycles()) + min_latency_ns +
                                                       SEARCH_LEAD_NS) + 1);
       check(change_seen_ns >= low_start && change_seen_ns <= high_start &&
             change_seen_ns == arn_ref_gate::first_start(list.base_ns, list.cycle_time,
@@ -1029,6 +1317,9 @@ package arn_tb_gate_tests_pkg;
       pins.class_of_ingress[gated] = 3;
       pins.class_of_ingress[other] = 1;
       env.monitors[port].listener  = pins;
+      pins.listen_ingress(gated);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       list = new();
@@ -1085,6 +1376,7 @@ package arn_tb_gate_tests_pkg;
                       pins.frames[1]));
       $display("FIGURE gate_short_window %0d class 3 frames in the 300-ns window, %0d in the 3-us window, least slack %0.1f ns before the close and %0.1f ns after the opening (make top-default.gate_short_window)",
                short_starts, long_starts, pins.least_close_ns, pins.least_open_ns);
+      pins.report("gate_short_window");
       write_sch(SCH_GATE_ENABLED, 0);
     endtask
   endclass
@@ -1143,6 +1435,7 @@ package arn_tb_gate_tests_pkg;
       logic     [31:0] value;
       longint          stop_ns;
       longint          open_ps;
+      longint          opened_ns;
 
       port  = $urandom_range(0, NUM_PORTS - 1);
       gated = (port + 1) % NUM_PORTS;
@@ -1159,6 +1452,9 @@ package arn_tb_gate_tests_pkg;
       sdu = new(scoreboard, port);
       env.drivers[gated].listener = sdu;
       env.drivers[other].listener = sdu;
+      pins.listen_ingress(gated);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       list = new();
@@ -1210,10 +1506,12 @@ package arn_tb_gate_tests_pkg;
       check(value == sdu.expected_drops[5], $sformatf("SDU_DROPS of class 5 moved to %0d", value));
       check(ptp_at(env.cycles()) < real'(stop_ns), "held phase outlasted the modelled schedule");
 
-      // all gates open: the held frames leave in order
+      // All gates open: the held frames leave in order. The opening is
+      // placed at the start of the write, which is early by its latency.
+      opened_ns = longint'(ptp_at(env.cycles()));
       write_sch(SCH_GATE_ENABLED, 0);
       open_ps = $time;
-      schedule.stop(longint'(ptp_at(env.cycles())), 8'hFF);
+      schedule.stop(opened_ns, 8'hFF, 1);
       env.drain(100_000, 6_000);
       first_after = -1;
       foreach (pins.log_start_ps[k]) begin
@@ -1228,6 +1526,7 @@ package arn_tb_gate_tests_pkg;
                                             first_after));
       $display("FIGURE gate_max_sdu %0d of 50 class 5 frames over MAX_SDU dropped and counted, a 3,000-byte head held for %0d cycles with 5 frames behind it, least slack %0.1f ns before the close (make top-default.gate_max_sdu)",
                sdu.expected_drops[5], 40_000, pins.least_close_ns);
+      pins.report("gate_max_sdu");
     endtask
   endclass
 
@@ -1256,6 +1555,7 @@ package arn_tb_gate_tests_pkg;
       int           after_change;
       int           held_sent;
       int           held_count;
+      longint       opened_ns;
       logic  [31:0] value;
 
       port    = $urandom_range(0, NUM_PORTS - 1);
@@ -1270,6 +1570,9 @@ package arn_tb_gate_tests_pkg;
       pins.class_of_ingress[express] = 7;
       pins.class_of_ingress[other]   = 2;
       env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       first = new();
@@ -1315,8 +1618,9 @@ package arn_tb_gate_tests_pkg;
       // class 2 waits until the gates open
       held_count = 0;
       foreach (scoreboard.expected[port][2][i]) held_count++;
+      opened_ns = longint'(ptp_at(env.cycles()));
       write_sch(SCH_GATE_ENABLED, 0);
-      schedule.stop(longint'(ptp_at(env.cycles())), 8'hFF);
+      schedule.stop(opened_ns, 8'hFF, 1);
       env.drain(200_000, 6_000);
 
       // A start up to 100 ns before an opening is left to the pin monitor
@@ -1340,6 +1644,7 @@ package arn_tb_gate_tests_pkg;
                       pins.frames[2]));
       $display("FIGURE gate_extension %0d class 7 frames in the 1.2-us extension, %0d within 2 us after it, %0d class 2 frames held by the list of one entry, least slack %0.1f ns before the close and %0.1f ns after the opening (make top-default.gate_extension)",
                in_extension, after_change, held_count, pins.least_close_ns, pins.least_open_ns);
+      pins.report("gate_extension");
     endtask
   endclass
 
@@ -1384,6 +1689,9 @@ package arn_tb_gate_tests_pkg;
       pins.class_of_ingress[express] = 7;
       pins.class_of_ingress[other]   = 2;
       env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
 
       calibrate();
       list = new();
@@ -1412,8 +1720,7 @@ package arn_tb_gate_tests_pkg;
       step_ns = -(30_000 + $urandom_range(1, 999));
       old_schedule          = schedule;
       pins.before_schedule  = old_schedule;
-      pins.before_anchor_ps = pins.anchor_ps;
-      pins.before_anchor_ns = pins.anchor_ns;
+      pins.before_reference = pins.reference;
       env.write(TB_OFFSET_SEC, 32'(step_ns / NS_PER_SECOND));
       write_cycle    = env.cycles();
       write_begin_ps = $time;
@@ -1424,10 +1731,10 @@ package arn_tb_gate_tests_pkg;
             $sformatf("offset write took %0d ps", write_end_ps - write_begin_ps));
       calibrate();
       start_low  = arn_ref_gate::first_start(list.base_ns, list.cycle_time,
-                                             longint'(ptp_at(write_cycle) + real'(MIN_LATENCY_NS) +
+                                             longint'(ptp_at(write_cycle) + real'(min_latency_ns) +
                                                       SEARCH_LEAD_NS));
       start_high = arn_ref_gate::first_start(list.base_ns, list.cycle_time,
-                                             longint'(ptp_at(anchor_cycle) + real'(MIN_LATENCY_NS) +
+                                             longint'(ptp_at(anchor_cycle) + real'(min_latency_ns) +
                                                       SEARCH_LEAD_NS) + 1);
       check(start_low == start_high, $sformatf("restart between %0d and %0d ns is ambiguous",
                                                start_low, start_high));
@@ -1459,8 +1766,9 @@ package arn_tb_gate_tests_pkg;
             $sformatf("classes 7 and 2 sent %0d and %0d of 70 frames", pins.frames[7],
                       pins.frames[2]));
       $display("FIGURE gate_step_pins step %0d ns, restart %0d ns after the search point bound, %0d frames before the restart, %0d in its first cycle, least slack %0.1f ns before the close and %0.1f ns after the opening (make top-default.gate_step_pins)",
-               step_ns, start_high - longint'(ptp_at(anchor_cycle) + real'(MIN_LATENCY_NS) + SEARCH_LEAD_NS),
+               step_ns, start_high - longint'(ptp_at(anchor_cycle) + real'(min_latency_ns) + SEARCH_LEAD_NS),
                quiet_starts, resumed, pins.least_close_ns, pins.least_open_ns);
+      pins.report("gate_step_pins");
       write_sch(SCH_GATE_ENABLED, 0);
     endtask
   endclass
@@ -1685,6 +1993,660 @@ package arn_tb_gate_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Entries of one to five core cycles
+  // ---------------------------------------------------------------------------
+  // Two lists in which windows of class 7 and of class 2 alone are followed
+  // by one to three entries of 1 to 5 core cycles with random gate states.
+  // The second list ends with two short entries. Every transition of each
+  // list is read through OPER_GATE_STATES in its decision cycle and in the
+  // cycle after it, one planned read in every list cycle, and the frames of
+  // both classes are judged at the pins with a guard band of 40 bytes.
+  class arn_test_gate_short_entries extends arn_test_gate_guard_swap;
+    bit covered_decision[longint];
+    bit covered_after[longint];
+
+    function new(arn_tb_env test_env);
+      super.new(test_env);
+    endfunction
+
+    // Whole nanoseconds of 1 to 5 core cycles, rounded up
+    function longint short_interval();
+      longint cycles = $urandom_range(1, 5);
+      return longint'($ceil(real'(cycles) * PTP_INCREMENT_NS));
+    endfunction
+
+    function arn_gate_list short_list(int windows, bit end_short);
+      arn_gate_list list = new();
+      for (int k = 0; k < windows; k++) begin
+        int shorts = $urandom_range(1, 3);
+        if (end_short && k == windows - 1) shorts = 2;
+        list.add(k % 2 == 0 ? 8'h80 : 8'h04, $urandom_range(700, 1500));
+        for (int j = 0; j < shorts; j++) begin
+          logic [7:0] states = 8'($urandom);
+          if (states == list.gates[list.length() - 1]) states = ~states;
+          list.add(states, short_interval());
+        end
+      end
+      list.cycle_time = list.total() + $urandom_range(0, 1) * $urandom_range(1, 200);
+      list.extension  = 0;
+      return list;
+    endfunction
+
+    // Offsets in the cycle of the transitions of a list, entry 0 included
+    // when the last entry differs from it
+    function void transition_offsets(arn_gate_list list, ref longint offsets[$]);
+      longint offset = 0;
+      longint last_start = 0;
+      offsets.delete();
+      for (int k = 0; k < list.length(); k++) begin
+        if (offset >= list.cycle_time) break;
+        if (k > 0 && list.gates[k] != list.gates[k - 1]) offsets.push_back(offset);
+        last_start = offset;
+        offset += list.interval[k];
+      end
+      if (list.gates[0] != list.gates[list.length() - 1]) offsets.push_front(0);
+    endfunction
+
+    // One read at the decision cycle of a transition or the cycle after it
+    task read_transition(longint time_ns, bit after, longint key);
+      logic [31:0] value;
+      longint      target;
+      longint      cycle;
+      target = decision_cycle(time_ns) + after;
+      if (target <= env.cycles() + 1) begin
+        missed++;
+        return;
+      end
+      env.wait_cycles(int'(target - env.cycles() - 1));
+      timed_read(block + SCH_OPER_GATE_STATES, value, cycle);
+      compare(cycle, value[7:0]);
+      if (cycle == decision_cycle(time_ns)) covered_decision[key] = 1;
+      if (cycle == decision_cycle(time_ns) + 1) covered_after[key] = 1;
+    endtask
+
+    // Planned reads over the cycles of a list, each transition from both
+    // sides, and reads of the later transitions of a cycle where time allows
+    task cover_list(arn_gate_list list, longint start_ns, int first_cycle, string label);
+      longint offsets[$];
+      int     planned;
+      int     seen_decision = 0;
+      int     seen_after    = 0;
+      covered_decision.delete();
+      covered_after.delete();
+      transition_offsets(list, offsets);
+      planned = 2 * offsets.size();
+      for (int c = first_cycle; c < first_cycle + planned; c++) begin
+        int     index = (c - first_cycle) % offsets.size();
+        bit     after = (c - first_cycle) >= offsets.size();
+        longint cycle_start = start_ns + longint'(c) * list.cycle_time;
+        longint next_planned;
+        next_planned = decision_cycle(start_ns + longint'(c + 1) * list.cycle_time +
+                                      offsets[(c + 1 - first_cycle) % offsets.size()]);
+        read_transition(cycle_start + offsets[index], after, offsets[index]);
+        for (int k = index + 1; k < offsets.size(); k++) begin
+          longint target = decision_cycle(cycle_start + offsets[k]);
+          if ($urandom_range(0, 1) == 0) continue;
+          if (target <= env.cycles() + 2 || target + READ_GUARD_CYCLES >= next_planned) continue;
+          read_transition(cycle_start + offsets[k], $urandom_range(0, 1), offsets[k]);
+        end
+      end
+      foreach (offsets[k]) begin
+        if (covered_decision.exists(offsets[k])) seen_decision++;
+        if (covered_after.exists(offsets[k])) seen_after++;
+      end
+      check(seen_decision == offsets.size() && seen_after == offsets.size(),
+            $sformatf("%s: %0d and %0d of %0d transitions read in their decision cycle and the cycle after",
+                      label, seen_decision, seen_after, offsets.size()));
+      $display("%s: %0d entries, cycle %0d ns, %0d transitions each read in its decision cycle and the cycle after",
+               label, list.length(), list.cycle_time, offsets.size());
+    endtask
+
+    task send_batch(int ingress, int count, longint spacing_ps);
+      for (int k = 0; k < count; k++) begin
+        void'(send_one(ingress, $urandom_range(64, 600), longint'(k) * spacing_ps));
+      end
+    endtask
+
+    virtual task run();
+      arn_gate_list first;
+      arn_gate_list second;
+      int           express;
+      int           other;
+      longint       change_ns;
+      longint       stop_ns;
+      int           change_cycle;
+
+      port    = $urandom_range(0, NUM_PORTS - 1);
+      express = (port + 1) % NUM_PORTS;
+      other   = (port + 2) % NUM_PORTS;
+      block   = SCH_BASE + SCH_PORT_STRIDE * 24'(port);
+      env.wait_cycles(100);
+      learn_stations();
+      env.settings.set_port(express, 1, 7, 1);
+      env.settings.set_port(other, 1, 2, 1);
+      write_sch(SCH_GUARD_BAND, SHORT_GUARD_BYTES);
+      pins = new(env, port, scoreboard);
+      pins.class_of_ingress[express] = 7;
+      pins.class_of_ingress[other]   = 2;
+      env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
+
+      calibrate();
+      check_anchor();
+      first         = short_list(4, 0);
+      second        = short_list(5, 1);
+      first.base_ns = anchor_ns + 20_000;
+      load_list(first);
+      write_sch(SCH_GATE_ENABLED, 1);
+      commit(first.base_ns);
+      schedule.hold(0, 8'hFF);
+      stop_ns = first.base_ns + 400 * first.cycle_time;
+      void'(schedule.run(first, first.base_ns, stop_ns));
+      calibrate();
+      anchor_pins();
+      pins.schedule = schedule;
+
+      // first list, with both classes queued at most openings
+      send_batch(express, 70, 700_000);
+      send_batch(other, 70, 700_000);
+      cover_list(first, first.base_ns, 1, "first list");
+
+      // second list from a cycle start of the first, well ahead
+      calibrate();
+      change_cycle   = int'((ptp_at(env.cycles()) - real'(first.base_ns)) / real'(first.cycle_time)) + 6;
+      change_ns      = first.base_ns + longint'(change_cycle) * first.cycle_time;
+      second.base_ns = change_ns;
+      load_list(second);
+      commit(change_ns);
+      schedule.clear();
+      schedule.hold(0, 8'hFF);
+      void'(schedule.run(first, first.base_ns, 0, change_ns));
+      stop_ns = change_ns + 400 * second.cycle_time;
+      void'(schedule.run(second, change_ns, stop_ns));
+      sample_transitions(real'(change_ns + 2 * second.cycle_time));
+      send_batch(express, 70, 700_000);
+      send_batch(other, 70, 700_000);
+      cover_list(second, change_ns, 3, "second list");
+
+      env.drain(400_000, 6_000);
+      check(ptp_at(env.cycles()) < real'(stop_ns), "traffic outlasted the modelled schedule");
+      check_anchor();
+      check(pins.frames[7] == 140 && pins.frames[2] == 140,
+            $sformatf("classes 7 and 2 sent %0d and %0d of 140 frames", pins.frames[7],
+                      pins.frames[2]));
+      check(pins.openings_checked > 10, $sformatf("only %0d openings of a waiting class seen",
+                                                  pins.openings_checked));
+      $display("FIGURE gate_short_entries worst transition error %0.3f ns at the gate-state register over %0d reads, %0d on a decision cycle, %0d not taken, worst early %0.3f ns, target 0 to %0.3f ns (make top-default.gate_short_entries)",
+               worst_error, transitions, decision_samples, missed, worst_early, TRANSITION_TARGET_NS);
+      pins.report("gate_short_entries");
+      write_sch(SCH_GATE_ENABLED, 0);
+      write_sch(SCH_GUARD_BAND, 0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Configuration changes at the top
+  // ---------------------------------------------------------------------------
+  // Refused writes, a pending list replaced before any list runs, a change
+  // replaced before its last accepted moment and one refused after it, and
+  // two late changes that fall in a cycle already prepared: one with a base
+  // time just ahead and one with a base time in the past. Classes 7 and 2
+  // carry traffic throughout and are closed at every cycle end, and the
+  // Oper objects are read back after every change.
+  class arn_test_gate_config_change extends arn_test_gate_guard_swap;
+    // Segments of the schedule: each list from its start, until the next
+    // segment's start
+    arn_gate_list segment_list[$];
+    longint       segment_start[$];
+    int           refusals;
+    int           oper_reads;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env);
+    endfunction
+
+    // Three windows, class 7, class 2 and class 0, and the class 0 window
+    // last, so no traffic class is open across a cycle end
+    function arn_gate_list three_windows(longint window_ns, int operation = 0);
+      arn_gate_list list = new();
+      list.add(8'h80, window_ns + $urandom_range(0, 300));
+      list.add(8'h04, window_ns + $urandom_range(0, 300));
+      list.add(8'h01, window_ns);
+      list.cycle_time = list.total() + $urandom_range(0, 100);
+      list.extension  = $urandom_range(0, 1) * $urandom_range(1, 900);
+      if (operation > 0) list.operation[0] = operation;
+      return list;
+    endfunction
+
+    function void replan();
+      schedule.clear();
+      schedule.hold(0, 8'hFF);
+      foreach (segment_list[k]) begin
+        if (k + 1 < segment_list.size()) begin
+          void'(schedule.run(segment_list[k], segment_start[k], 0, segment_start[k + 1]));
+        end else begin
+          void'(schedule.run(segment_list[k], segment_start[k],
+                             segment_start[k] + 200 * segment_list[k].cycle_time));
+        end
+      end
+    endfunction
+
+    // Last segment replaced by another from a time on
+    function void plan_change(arn_gate_list list, longint start_ns, bit replace_last);
+      if (replace_last) begin
+        void'(segment_list.pop_back());
+        void'(segment_start.pop_back());
+      end
+      segment_list.push_back(list);
+      segment_start.push_back(start_ns);
+      replan();
+    endfunction
+
+    // Start of the cycle of a list that holds a time
+    function longint cycle_start_at(arn_gate_list list, longint start_ns, real time_ns);
+      longint cycles = longint'((time_ns - real'(start_ns)) / real'(list.cycle_time));
+      longint begin_ns = start_ns + cycles * list.cycle_time;
+      while (real'(begin_ns) > time_ns) begin_ns -= list.cycle_time;
+      while (real'(begin_ns + list.cycle_time) <= time_ns) begin_ns += list.cycle_time;
+      return begin_ns;
+    endfunction
+
+    task wait_until(real time_ns);
+      longint target = cycle_of(time_ns);
+      if (target > env.cycles()) env.wait_cycles(int'(target - env.cycles()));
+    endtask
+
+    // A write that the Egress Scheduler document refuses, and the register
+    // that must keep its value
+    task refused(logic [23:0] offset, logic [31:0] data, string what,
+                 logic [23:0] keep = 24'hFFFFFF, logic [31:0] kept = 0);
+      logic [31:0] value;
+      env.write(block + offset, data, RESP_SLVERR);
+      refusals++;
+      if (keep != 24'hFFFFFF) begin
+        read_sch(keep, value);
+        check(value == kept, $sformatf("%s: register %03h reads %0d after the refused write, expected %0d",
+                                       what, keep, value, kept));
+      end
+    endtask
+
+    task expect_status(logic [31:0] expected, string when);
+      logic [31:0] value;
+      read_sch(SCH_GATE_STATUS, value);
+      check(value[3:0] == expected[3:0], $sformatf("GATE_STATUS %02h %s, expected %02h",
+                                                   value[3:0], when, expected[3:0]));
+    endtask
+
+    task expect_change_time(longint expected_ns, string when);
+      logic [31:0] high;
+      logic [31:0] low;
+      logic [31:0] nanoseconds;
+      longint      seen_ns;
+      read_sch(SCH_CHANGE_TIME_HIGH, high);
+      read_sch(SCH_CHANGE_TIME_LOW, low);
+      read_sch(SCH_CHANGE_TIME_NS, nanoseconds);
+      seen_ns = (longint'(high[15:0]) << 32 | longint'(low)) * NS_PER_SECOND +
+                longint'(nanoseconds[29:0]);
+      check(seen_ns == expected_ns, $sformatf("ConfigChangeTime %0d ns %s, expected %0d ns",
+                                              seen_ns, when, expected_ns));
+    endtask
+
+    task expect_errors(int expected, string when);
+      logic [31:0] value;
+      read_sch(SCH_CHANGE_ERROR, value);
+      check(value == expected, $sformatf("ConfigChangeError %0d %s, expected %0d", value, when,
+                                         expected));
+    endtask
+
+    // A replacement that Egress Scheduler section 5.3 accepts. When it is
+    // refused, the pending change stays and the test goes on from it.
+    task replace(arn_gate_list list, longint last_accepted_ns, string what, output bit accepted);
+      logic [1:0]  response;
+      logic [31:0] status;
+      real         write_ns;
+      int          polls = 0;
+      write_ns = ptp_at(env.cycles());
+      env.axil.write(block + SCH_CONFIG_CHANGE, 1, response);
+      accepted = response == RESP_OKAY;
+      check(accepted, $sformatf("%s: CONFIG_CHANGE at about %0.0f ns, %0.0f ns before the last accepted moment %0d ns, answered %0d",
+                                what, write_ns, real'(last_accepted_ns) - write_ns, last_accepted_ns,
+                                response));
+      if (!accepted) return;
+      do begin
+        read_sch(SCH_GATE_STATUS, status);
+        polls++;
+      end while (status[1] && polls < 200);
+      check(!status[1] && status[0], $sformatf("GATE_STATUS %02h after the replacement", status[3:0]));
+      expect_change_time(list.base_ns, what);
+    endtask
+
+    // Every Oper object against the list that took over
+    task expect_oper(arn_gate_list list, string when);
+      logic [31:0] value;
+      read_sch(SCH_OPER_LENGTH, value);
+      check(value == list.length(), $sformatf("OperControlListLength %0d %s, expected %0d",
+                                              value, when, list.length()));
+      read_sch(SCH_OPER_CYCLE, value);
+      check(value == list.cycle_time, $sformatf("OperCycleTime %0d %s, expected %0d", value,
+                                                when, list.cycle_time));
+      read_sch(SCH_OPER_EXTENSION, value);
+      check(value == list.extension, $sformatf("OperCycleTimeExtension %0d %s, expected %0d",
+                                               value, when, list.extension));
+      read_sch(SCH_OPER_BASE_HIGH, value);
+      check(value == 32'((list.base_ns / NS_PER_SECOND) >> 32),
+            $sformatf("OperBaseTime seconds 47:32 %0d %s", value, when));
+      read_sch(SCH_OPER_BASE_LOW, value);
+      check(value == 32'(list.base_ns / NS_PER_SECOND),
+            $sformatf("OperBaseTime seconds %0d %s, expected %0d", value, when,
+                      list.base_ns / NS_PER_SECOND));
+      read_sch(SCH_OPER_BASE_NS, value);
+      check(value == 32'(list.base_ns % NS_PER_SECOND),
+            $sformatf("OperBaseTime ns %0d %s, expected %0d", value, when,
+                      list.base_ns % NS_PER_SECOND));
+      for (int k = 0; k < list.length(); k++) begin
+        read_sch(SCH_OPER_ENTRY + 24'(8 * k), value);
+        check(value[9:0] == {2'(list.operation[k]), list.gates[k]},
+              $sformatf("OperControlList entry %0d gates %03h %s, expected %03h", k, value[9:0],
+                        when, {2'(list.operation[k]), list.gates[k]}));
+        read_sch(SCH_OPER_ENTRY + 24'(8 * k + 4), value);
+        check(value == list.interval[k], $sformatf("OperControlList entry %0d interval %0d %s, expected %0d",
+                                                   k, value, when, list.interval[k]));
+      end
+      oper_reads++;
+    endtask
+
+    // Refused writes with no list running
+    task range_refusals();
+      refused(SCH_ADMIN_LENGTH, 257, "list length 257", SCH_ADMIN_LENGTH, 0);
+      refused(SCH_ADMIN_CYCLE, 0, "cycle time 0", SCH_ADMIN_CYCLE, 1_000_000);
+      refused(SCH_ADMIN_CYCLE, ONE_SECOND, "cycle time of 1 s", SCH_ADMIN_CYCLE, 1_000_000);
+      refused(SCH_ADMIN_EXTENSION, ONE_SECOND, "extension of 1 s", SCH_ADMIN_EXTENSION, 0);
+      refused(SCH_ADMIN_BASE_NS, ONE_SECOND, "base time ns of 1 s", SCH_ADMIN_BASE_NS, 0);
+      write_sch(SCH_ADMIN_ENTRY + 4, 500);
+      refused(SCH_ADMIN_ENTRY + 4, ONE_SECOND, "interval of 1 s", SCH_ADMIN_ENTRY + 4, 500);
+      refused(SCH_CONFIG_CHANGE, 1, "commit with a list length of 0", SCH_GATE_STATUS, 0);
+      expect_errors(0, "after the refused commit");
+    endtask
+
+    // Writes while a commit of 256 entries is busy
+    task busy_refusals(arn_gate_list list);
+      logic [31:0] status;
+      load_list(list);
+      write_sch(SCH_CONFIG_CHANGE, 1);
+      refused(SCH_ADMIN_CYCLE, 5_000, "cycle time while busy");
+      refused(SCH_ADMIN_LENGTH, 3, "list length while busy");
+      refused(SCH_ADMIN_ENTRY + 8 * 5, 32'h0FF, "entry while busy");
+      refused(SCH_ADMIN_BASE_NS, 1234, "base time while busy");
+      refused(SCH_ADMIN_EXTENSION, 77, "extension while busy");
+      refused(SCH_CONFIG_CHANGE, 1, "commit while busy");
+      read_sch(SCH_GATE_STATUS, status);
+      check(status[1], $sformatf("GATE_STATUS %02h: the commit of 256 entries ended before the writes meant for its busy time",
+                                 status[3:0]));
+      do read_sch(SCH_GATE_STATUS, status); while (status[1]);
+      expect_status(32'h1, "after the commit of 256 entries");
+      expect_change_time(list.base_ns, "after the commit of 256 entries");
+      read_sch(SCH_ADMIN_CYCLE, status);
+      check(status == list.cycle_time, $sformatf("AdminCycleTime %0d after writes refused while busy", status));
+      read_sch(SCH_ADMIN_LENGTH, status);
+      check(status == 256, $sformatf("AdminControlListLength %0d after writes refused while busy", status));
+      read_sch(SCH_ADMIN_ENTRY + 8 * 5, status);
+      check(status[9:0] == {2'(list.operation[5]), list.gates[5]},
+            $sformatf("admin entry 5 gates %03h after a write refused while busy", status[9:0]));
+      read_sch(SCH_ADMIN_BASE_NS, status);
+      check(status == list.base_ns % NS_PER_SECOND, $sformatf("AdminBaseTime ns %0d after writes refused while busy", status));
+      read_sch(SCH_ADMIN_EXTENSION, status);
+      check(status == list.extension, $sformatf("AdminCycleTimeExtension %0d after writes refused while busy", status));
+    endtask
+
+    task traffic(int express, int other, int count);
+      for (int k = 0; k < count; k++) begin
+        void'(send_one(express, $urandom_range(64, 900), longint'(k) * 1_500_000 + $urandom_range(0, 999) * 1000));
+        void'(send_one(other, $urandom_range(64, 900), longint'(k) * 1_500_000 + $urandom_range(0, 999) * 1000));
+      end
+    endtask
+
+    virtual task run();
+      arn_gate_list full_list;
+      arn_gate_list list[$];
+      arn_gate_list current;
+      arn_gate_list current_list;
+      int           express;
+      int           other;
+      longint       current_start;
+      longint       change_ns;
+      longint       swap_ns;
+      longint       start_ns;
+      longint       low_start;
+      longint       high_start;
+      real          last_accepted;
+      bit           accepted;
+      logic  [31:0] value;
+
+      port    = $urandom_range(0, NUM_PORTS - 1);
+      express = (port + 1) % NUM_PORTS;
+      other   = (port + 2) % NUM_PORTS;
+      block   = SCH_BASE + SCH_PORT_STRIDE * 24'(port);
+      env.wait_cycles(100);
+      learn_stations();
+      env.settings.set_port(express, 1, 7, 1);
+      env.settings.set_port(other, 1, 2, 1);
+      pins = new(env, port, scoreboard);
+      pins.class_of_ingress[express] = 7;
+      pins.class_of_ingress[other]   = 2;
+      env.monitors[port].listener    = pins;
+      pins.listen_ingress(express);
+      pins.listen_ingress(other);
+      pins.start();
+
+      // a clock 5 s from its epoch, so that a base 3.7 ms back is valid
+      env.write(TB_OFFSET_SEC, 5);
+      env.write(TB_OFFSET_NS, 0);
+      calibrate();
+      write_sch(SCH_GATE_ENABLED, 1);
+      range_refusals();
+
+      // 256 entries, pending, with the writes refused while it is copied
+      full_list = new();
+      for (int k = 0; k < 256; k++) full_list.add(8'($urandom), 1_000);
+      full_list.cycle_time = 256_000;
+      full_list.extension  = 500;
+      full_list.base_ns    = anchor_ns + 400_000;
+      busy_refusals(full_list);
+
+      // pending lists replaced before any list runs: the last one alone starts
+      for (int k = 0; k < 2; k++) list.push_back(three_windows(1_800));
+      calibrate();
+      list[0].base_ns = anchor_ns + 40_000;
+      load_list(list[0]);
+      commit(list[0].base_ns);
+      list[1].base_ns = anchor_ns + 60_000 + $urandom_range(0, 999);
+      load_list(list[1]);
+      commit(list[1].base_ns);
+      expect_status(32'h1, "with a replaced change pending");
+      plan_change(list[1], list[1].base_ns, 0);
+      calibrate();
+      anchor_pins();
+      pins.schedule = schedule;
+      traffic(express, other, 150);
+      wait_until(real'(list[0].base_ns + 2_000));
+      expect_status(32'h1, "past the replaced change");
+      sample_transitions(real'(list[1].base_ns + 3 * list[1].cycle_time));
+      expect_status(32'h4, "with the replacing list running");
+      expect_oper(list[1], "after the first change");
+      expect_errors(0, "after the first change");
+      current       = list[1];
+      current_start = list[1].base_ns;
+
+      // a change 10 cycles ahead, replaced before its last accepted moment
+      // by one that truncates a cycle
+      list.push_back(three_windows(1_500));
+      list.push_back(three_windows(2_000));
+      calibrate();
+      change_ns       = cycle_start_at(current, current_start, ptp_at(env.cycles())) +
+                        10 * current.cycle_time;
+      list[2].base_ns = change_ns;
+      load_list(list[2]);
+      commit(change_ns);
+      plan_change(list[2], change_ns, 0);
+      last_accepted = real'(change_ns - current.cycle_time - current.extension - min_latency_ns -
+                            PREPARE_LEAD_NS);
+      list[3].base_ns = change_ns + 1_234;
+      load_list(list[3]);
+      sample_transitions(last_accepted - 3_000.0);
+      wait_until(last_accepted - 1_500.0);
+      replace(list[3], longint'(last_accepted), "replacement 1.5 us before the last accepted moment",
+              accepted);
+      if (accepted) begin
+        plan_change(list[3], list[3].base_ns, 1);
+        current = list[3];
+      end else begin
+        current = list[2];
+      end
+      current_start = current.base_ns;
+      sample_transitions(real'(current_start + 3 * current.cycle_time));
+      expect_status(32'h4, "after the replacing change");
+      expect_oper(current, "after the replacing change");
+
+      // A change replaced just before its last accepted moment, then a
+      // replacement in the cycle that ends at the change is refused and the
+      // change takes place as committed.
+      list.push_back(three_windows(1_500));
+      list.push_back(three_windows(1_700));
+      list.push_back(three_windows(1_900));
+      calibrate();
+      start_ns        = cycle_start_at(current, current_start, ptp_at(env.cycles())) +
+                        8 * current.cycle_time;
+      change_ns       = start_ns + 2_500;
+      list[4].base_ns = change_ns;
+      load_list(list[4]);
+      commit(change_ns);
+      plan_change(list[4], change_ns, 0);
+      last_accepted = real'(change_ns - current.cycle_time - current.extension - min_latency_ns -
+                            PREPARE_LEAD_NS);
+      list[5].base_ns = change_ns;
+      load_list(list[5]);
+      sample_transitions(last_accepted - 1_500.0);
+      wait_until(last_accepted - 600.0);
+      replace(list[5], longint'(last_accepted), "replacement 600 ns before the last accepted moment",
+              accepted);
+      if (accepted) plan_change(list[5], change_ns, 1);
+      current = accepted ? list[5] : list[4];
+      list[6].base_ns = change_ns + 3_000;
+      load_list(list[6]);
+      wait_until(real'(start_ns + 200));
+      refused(SCH_CONFIG_CHANGE, 1, "replacement in the cycle that ends at the change");
+      expect_status(32'h5, "after the refused replacement");
+      expect_change_time(change_ns, "after the refused replacement");
+      sample_transitions(real'(change_ns + 3 * current.cycle_time));
+      expect_status(32'h4, "after the change kept");
+      expect_oper(current, "after the change kept");
+      expect_errors(0, "after the change kept");
+      current_start = change_ns;
+
+      // Late change with a base time just ahead, committed 300 ns into a
+      // cycle that was prepared before, which the change cuts.
+      list.push_back(three_windows(1_800));
+      calibrate();
+      start_ns = cycle_start_at(current, current_start, ptp_at(env.cycles())) +
+                 2 * current.cycle_time;
+      load_list(list[7]);
+      wait_until(real'(start_ns + 300));
+      list[7].base_ns = longint'(ptp_at(env.cycles())) + 2_200;
+      write_sch(SCH_ADMIN_BASE_HIGH, 32'((list[7].base_ns / NS_PER_SECOND) >> 32));
+      write_sch(SCH_ADMIN_BASE_LOW, 32'(list[7].base_ns / NS_PER_SECOND));
+      write_sch(SCH_ADMIN_BASE_NS, 32'(list[7].base_ns % NS_PER_SECOND));
+      commit(list[7].base_ns);
+      check(list[7].base_ns < start_ns + current.cycle_time - current.interval[current.length() - 1],
+            "test setup: the change does not fall in the prepared cycle");
+      swap_ns = list[7].base_ns;
+      plan_change(list[7], swap_ns, 0);
+      $display("late change, base just ahead: change time %0d ns in the cycle from %0d ns",
+               list[7].base_ns, start_ns);
+      sample_transitions(real'(swap_ns + 3 * list[7].cycle_time));
+      expect_status(32'h4, "after the late change with a base just ahead");
+      expect_oper(list[7], "after the late change with a base just ahead");
+      expect_errors(0, "after the late change with a base just ahead");
+      current       = list[7];
+      current_start = swap_ns;
+
+      // Late change with a base time 3.7 ms in the past and a cycle of
+      // 2 us, which moves to the first cycle start after the search point.
+      current_list = new();
+      list.push_back(current_list);
+      list[8].add(8'h80, 900);
+      list[8].add(8'h04, 900);
+      list[8].add(8'h01, 200);
+      list[8].cycle_time = 2_000;
+      list[8].extension  = 0;
+      calibrate();
+      start_ns = cycle_start_at(current, current_start, ptp_at(env.cycles())) +
+                 2 * current.cycle_time;
+      list[8].base_ns = start_ns - 3_700_000 + $urandom_range(0, 999);
+      load_list(list[8]);
+      wait_until(real'(start_ns + 300));
+      low_start = arn_ref_gate::first_start(list[8].base_ns, list[8].cycle_time,
+                                            longint'(ptp_at(env.cycles()) + min_latency_ns +
+                                                     SEARCH_LEAD_NS));
+      commit(-1, -1, 0);
+      high_start = arn_ref_gate::first_start(list[8].base_ns, list[8].cycle_time,
+                                             longint'(ptp_at(env.cycles()) + min_latency_ns +
+                                                      SEARCH_LEAD_NS) + 1);
+      check(change_seen_ns >= low_start && change_seen_ns <= high_start &&
+            change_seen_ns == arn_ref_gate::first_start(list[8].base_ns, list[8].cycle_time,
+                                                        change_seen_ns),
+            $sformatf("ConfigChangeTime %0d ns, expected a cycle start from %0d to %0d ns",
+                      change_seen_ns, low_start, high_start));
+      check(change_seen_ns < start_ns + current.cycle_time - current.interval[current.length() - 1],
+            "test setup: the moved change does not fall in the prepared cycle");
+      swap_ns = change_seen_ns;
+      plan_change(list[8], swap_ns, 0);
+      $display("late change, base in the past: change time %0d ns in the cycle from %0d ns",
+               change_seen_ns, start_ns);
+      expect_errors(1, "after a base time in the past with a list running");
+      sample_transitions(real'(swap_ns + 20 * list[8].cycle_time));
+      expect_status(32'h4, "after the late change with a base in the past");
+      expect_oper(list[8], "after the late change with a base in the past");
+      env.drain(400_000, 6_000);
+      check(ptp_at(env.cycles()) < real'(swap_ns + 200 * list[8].cycle_time),
+            "traffic outlasted the modelled schedule");
+      check(pins.frames[7] == 150 && pins.frames[2] == 150,
+            $sformatf("classes 7 and 2 sent %0d and %0d of 150 frames", pins.frames[7],
+                      pins.frames[2]));
+      pins.report("gate_config_change");
+
+      // a replacement refused while the list resynchronises after a step
+      pins.schedule = null;
+      calibrate();
+      list.push_back(three_windows(1_000));
+      list[9].base_ns = anchor_ns + 80_000;
+      load_list(list[9]);
+      commit(list[9].base_ns);
+      env.write(TB_OFFSET_SEC, 0);
+      env.write(TB_OFFSET_NS, 500);
+      read_sch(SCH_GATE_STATUS, value);
+      check(value[3], $sformatf("GATE_STATUS %02h just after a time step, resynchronisation expected",
+                                value[3:0]));
+      refused(SCH_CONFIG_CHANGE, 1, "commit while resynchronising");
+      expect_change_time(list[9].base_ns, "after a commit refused during a resynchronisation");
+      read_sch(SCH_GATE_STATUS, value);
+      check(value[0], "ConfigPending lost by a commit refused during a resynchronisation");
+
+      // clearing GATE_ENABLED drops the pending change
+      write_sch(SCH_GATE_ENABLED, 0);
+      expect_status(32'h0, "after GATE_ENABLED was cleared");
+      read_sch(SCH_OPER_GATE_STATES, value);
+      check(value[7:0] == 8'hFF, $sformatf("gates %02h after GATE_ENABLED was cleared, ADMIN_GATE FF",
+                                           value[7:0]));
+
+      check(transitions > 100, $sformatf("only %0d transitions sampled", transitions));
+      $display("FIGURE gate_config_change %0d refused writes answered with error and nothing changed, Oper objects read back after %0d changes, worst transition error %0.3f ns over %0d reads, %0d on a decision cycle, %0d not taken (make top-default.gate_config_change)",
+               refusals, oper_reads, worst_error, transitions, decision_samples, missed);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic arn_tb_test create_gate_test(string name, arn_tb_env env);
@@ -1698,6 +2660,8 @@ package arn_tb_gate_tests_pkg;
     arn_test_gate_extension  gate_extension;
     arn_test_gate_step_pins  gate_step_pins;
     arn_test_gate_shaper     gate_shaper;
+    arn_test_gate_short_entries gate_short_entries;
+    arn_test_gate_config_change gate_config_change;
     case (name)
       "gate_timing":     begin gate_timing = new(env);     return gate_timing;     end
       "gate_guard_swap": begin gate_guard_swap = new(env); return gate_guard_swap; end
@@ -1709,6 +2673,8 @@ package arn_tb_gate_tests_pkg;
       "gate_extension":  begin gate_extension = new(env);  return gate_extension;  end
       "gate_step_pins":  begin gate_step_pins = new(env);  return gate_step_pins;  end
       "gate_shaper":     begin gate_shaper = new(env);     return gate_shaper;     end
+      "gate_short_entries": begin gate_short_entries = new(env); return gate_short_entries; end
+      "gate_config_change": begin gate_config_change = new(env); return gate_config_change; end
       default:           return null;
     endcase
   endfunction
