@@ -62,6 +62,21 @@ CPU stream master               Drives ``s_axis_cpu`` with random ``tvalid`` gap
                                 the others.
 CPU stream slave                Takes ``m_axis_cpu`` with random ``tready``, checks
                                 ``tkeep`` and that ``tuser`` is held for the whole frame.
+Gate pin monitor, gated port    Places every frame and fragment at the pins in PTP time.
+                                The first byte is the start character, in lane ``i``
+                                0.8 ns x ``i`` after the rising XGMII edge that launches
+                                its word. The PTP time of a core edge comes from a time
+                                base capture and its cycle count (Time Base section 2),
+                                so pin times are exact to 1 ps of the simulation. Every
+                                span must start in an open period of its class and end
+                                before the close, less GUARD_BAND when it ends the
+                                frame. The first byte of a class whose frame was queued
+                                at an opening that it has alone, with the line free,
+                                must follow the opening within ``MIN_LATENCY +
+                                LATENCY_SPREAD - OPEN_LEAD`` plus 8 ns (Egress Scheduler
+                                section 11.4). The worst opening and closing errors and
+                                the opening latencies are printed by every gate test
+                                that runs a list at the pins.
 =============================== ===========================================================
 
 1.2 Reference model and scoreboard
@@ -349,6 +364,20 @@ gate_step_pins      A backward time step of 30,145 ns mid-schedule. No frame    
 gate_shaper         Strict priority, CBS and DWRR with the gates open, shares    Credit read back within loCredit and at
                     against a shaper model with WIRE_OVERHEAD, loCredit and      hiCredit.
                     hiCredit.
+gate_short_entries  Two lists in which windows of classes 7 and 2 are followed   Entries of 1 to 5 core cycles, a list that
+                    by entries of 1 to 5 core cycles, and a swap between them.   ends with two of them.
+                    Each transition read through the gate-state register in its
+                    decision cycle and in the cycle after it, against the
+                    schedule. Frames judged at the pins with a guard band of 40
+                    bytes.
+gate_config_change  Out-of-range and busy-time writes refused with no effect, a  Egress Scheduler sections 5.3 and 5.4.
+                    pending list replaced before any list runs, a change
+                    replaced before its last accepted moment and a replacement
+                    refused in the cycle that ends at the change, late changes
+                    with a base time just ahead and in the past, a commit
+                    refused while resynchronising. ConfigChangeTime,
+                    ConfigPending, ConfigChangeError and every Oper object read
+                    back against the model after each change.
 =================== ============================================================ ===============================================
 
 3 Requirements and review findings
@@ -376,7 +405,9 @@ DR-4, copy A refused                frer_exhaust
 DR-7, fit test and maximum SDU      gate_guard_swap,
                                     gate_short_window, gate_max_sdu
 DR-8, stream table capacity         stream_fill                      All three builds.
-DR-11, gate placement at the pins   gate_timing and the pin monitors Worst error at the gate-state register.
+DR-11, gate placement at the pins   gate_timing, gate_short_entries  Worst error at the gate-state register,
+                                    and the pin monitors             exact opening and closing errors at the
+                                                                     pins.
 DR-5, release rate                  drop_storm                       Clean stream loses nothing. Free cell
                                                                      counts read back at their idle values.
                                                                      FRER duplicates are not generated.
