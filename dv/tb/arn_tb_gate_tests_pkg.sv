@@ -2176,11 +2176,11 @@ package arn_tb_gate_tests_pkg;
       check(pins.frames[7] == 140 && pins.frames[2] == 140,
             $sformatf("classes 7 and 2 sent %0d and %0d of 140 frames", pins.frames[7],
                       pins.frames[2]));
-      check(pins.openings_checked > 10, $sformatf("only %0d openings of a waiting class seen",
-                                                  pins.openings_checked));
       $display("FIGURE gate_short_entries worst transition error %0.3f ns at the gate-state register over %0d reads, %0d on a decision cycle, %0d not taken, worst early %0.3f ns, target 0 to %0.3f ns (make top-default.gate_short_entries)",
                worst_error, transitions, decision_samples, missed, worst_early, TRANSITION_TARGET_NS);
       pins.report("gate_short_entries");
+      check(pins.openings_checked > 10, $sformatf("only %0d openings of a waiting class seen",
+                                                  pins.openings_checked));
       write_sch(SCH_GATE_ENABLED, 0);
       write_sch(SCH_GUARD_BAND, 0);
     endtask
@@ -2615,6 +2615,8 @@ package arn_tb_gate_tests_pkg;
             $sformatf("classes 7 and 2 sent %0d and %0d of 150 frames", pins.frames[7],
                       pins.frames[2]));
       pins.report("gate_config_change");
+      check(pins.openings_checked > 10, $sformatf("only %0d openings of a waiting class seen",
+                                                  pins.openings_checked));
 
       // a replacement refused while the list resynchronises after a step
       pins.schedule = null;
