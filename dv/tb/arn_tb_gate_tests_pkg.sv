@@ -100,6 +100,10 @@ package arn_tb_gate_tests_pkg;
   // MIN_LATENCY and this lead before the pending change
   localparam longint      PREPARE_LEAD_NS       = 256;
 
+  // Distance of the replacements on either side of the moment a cycle is
+  // prepared, above the few cycles a register write takes to be decoded
+  localparam real         BOUNDARY_MARGIN_NS    = 60.0;
+
   // Showing an opening after its lead and the selection that follows it
   localparam real         OPENING_SELECT_NS     = 8.0;
 
@@ -2495,8 +2499,8 @@ package arn_tb_gate_tests_pkg;
       list[3].base_ns = change_ns + 1_234;
       load_list(list[3]);
       sample_transitions(last_accepted - 3_000.0);
-      wait_until(last_accepted - 1_500.0);
-      replace(list[3], longint'(last_accepted), "replacement 1.5 us before the last accepted moment",
+      wait_until(last_accepted - BOUNDARY_MARGIN_NS);
+      replace(list[3], longint'(last_accepted), "replacement 60 ns before the last accepted moment",
               accepted);
       if (accepted) begin
         plan_change(list[3], list[3].base_ns, 1);
@@ -2509,9 +2513,10 @@ package arn_tb_gate_tests_pkg;
       expect_status(32'h4, "after the replacing change");
       expect_oper(current, "after the replacing change");
 
-      // A change replaced just before its last accepted moment, then a
-      // replacement in the cycle that ends at the change is refused and the
-      // change takes place as committed.
+      // The cycle that ends at the change starts at start_ns and is prepared
+      // once T(n - 3) + MIN_LATENCY + 256 ns reaches it. A replacement 60 ns
+      // before that is accepted, and one 60 ns after it and one in the cycle
+      // are refused, and the change takes place as committed.
       list.push_back(three_windows(1_500));
       list.push_back(three_windows(1_700));
       list.push_back(three_windows(1_900));
@@ -2523,22 +2528,25 @@ package arn_tb_gate_tests_pkg;
       load_list(list[4]);
       commit(change_ns);
       plan_change(list[4], change_ns, 0);
-      last_accepted = real'(change_ns - current.cycle_time - current.extension - min_latency_ns -
-                            PREPARE_LEAD_NS);
+      last_accepted = real'(start_ns - min_latency_ns - PREPARE_LEAD_NS);
       list[5].base_ns = change_ns;
       load_list(list[5]);
       sample_transitions(last_accepted - 1_500.0);
-      wait_until(last_accepted - 600.0);
-      replace(list[5], longint'(last_accepted), "replacement 600 ns before the last accepted moment",
+      wait_until(last_accepted - BOUNDARY_MARGIN_NS);
+      replace(list[5], longint'(last_accepted), "replacement 60 ns before the cycle is prepared",
               accepted);
       if (accepted) plan_change(list[5], change_ns, 1);
       current = accepted ? list[5] : list[4];
       list[6].base_ns = change_ns + 3_000;
       load_list(list[6]);
-      wait_until(real'(start_ns + 200));
-      refused(SCH_CONFIG_CHANGE, 1, "replacement in the cycle that ends at the change");
+      wait_until(last_accepted + BOUNDARY_MARGIN_NS);
+      refused(SCH_CONFIG_CHANGE, 1, "replacement 60 ns after the cycle is prepared");
       expect_status(32'h5, "after the refused replacement");
       expect_change_time(change_ns, "after the refused replacement");
+      wait_until(real'(start_ns + 200));
+      refused(SCH_CONFIG_CHANGE, 1, "replacement in the cycle that ends at the change");
+      expect_status(32'h5, "after the second refused replacement");
+      expect_change_time(change_ns, "after the second refused replacement");
       sample_transitions(real'(change_ns + 3 * current.cycle_time));
       expect_status(32'h4, "after the change kept");
       expect_oper(current, "after the change kept");
