@@ -49,9 +49,6 @@ UNIT_CASES := $(foreach u,$(UNIT_SPLIT),$(addprefix unit-$(u).,$(call unit_cases
 .PHONY: all ci lint elab test unit top model mutants clean summary synth synth-small
 all: ci
 
-ci: long-first lint test elab mutants
-	@scripts/summary.sh
-
 summary:
 	@scripts/summary.sh
 
@@ -212,6 +209,37 @@ CHECK_TARGETS := $(addprefix top-build-,$(BUILDS)) $(addprefix top-,$(TOP_TESTS)
 
 .PHONY: long-first
 long-first: $(filter $(CHECK_TARGETS),$(LONG_FIRST))
+
+# -----------------------------------------------------------------------------
+# CI: one make per part, all on one job server
+# -----------------------------------------------------------------------------
+# Within one make, a target whose prerequisites have just finished is started
+# only after every other target that was ready in the same pass has started.
+# In a single make, the twelve-port tests therefore waited for their model
+# until the last mutant row was under way. CI runs each top-level build with
+# its own tests, the units with lint and elaboration, and the mutant rows as
+# separate makes that share the job slots, and each make names its longest
+# checks first. The mutant rows run at a lower priority, so the top-level
+# chains, which are the longest, take the cores they need first.
+CI_PARTS         := top-large top-default units mutants top-small
+CI_LONG_TOP      := top-large.stream_fill top-default.mm_verify
+ci_top            = $(filter top-$(1).%,$(CI_LONG_TOP)) \
+                    $(filter-out $(CI_LONG_TOP),$(addprefix top-,$(filter $(1).%,$(TOP_TESTS))))
+CI_GOALS_top-large   = $(call ci_top,large)
+CI_GOALS_top-default = $(call ci_top,default)
+CI_GOALS_top-small   = $(call ci_top,small)
+CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) lint unit elab
+CI_GOALS_mutants     = $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) mutants
+CI_NICE_mutants      := nice -n 10
+
+.PHONY: checks $(addprefix ci-,$(CI_PARTS))
+ci: checks
+	@scripts/summary.sh
+
+checks: $(addprefix ci-,$(CI_PARTS))
+
+$(addprefix ci-,$(CI_PARTS)): ci-%:
+	+@$(CI_NICE_$*) $(MAKE) --no-print-directory $(CI_GOALS_$*)
 
 clean:
 	rm -rf build
