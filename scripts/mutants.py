@@ -10,6 +10,8 @@ draw UNIT COUNT   draws COUNT lines with shuf from the unit's RTL and adds rows;
 run [ID...]       applies each row, or the named rows, to its own copy and runs
                   the row's test
 check             checks the table and the waivers
+relocate          moves each row to the line where its text now stands
+prove ID MODULE   proves a surviving row equivalent with Yosys, on MODULE alone
 
 A row's test is a unit test (unit-NAME) or one case of a unit with a cases
 file (unit-NAME.CASE). A unit test with cases survives only if every case
@@ -184,17 +186,8 @@ def run_one(row):
             shutil.copytree(source, os.path.join(work, item))
         elif os.path.exists(source):
             shutil.copy(source, os.path.join(work, item))
-    target = os.path.join(work, path)
-    text = open(target).read().split("\n")
-    index = int(number) - 1
-    if index >= len(text) or old not in text[index]:
-        # the line moved: take it where the same text stands exactly once
-        matches = [i for i, line in enumerate(text) if old in line]
-        if len(matches) != 1:
-            return ident, "fail", f"{path}:{number} no longer holds the drawn text"
-        index = matches[0]
-    text[index] = text[index].replace(old, new, 1)
-    open(target, "w").write("\n".join(text))
+    if not apply_row(row, work):
+        return ident, "fail", f"{path}:{number} no longer holds the drawn text"
     try:
         subprocess.run(["make", "-s", test], cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
@@ -204,6 +197,105 @@ def run_one(row):
         return verdict_of(ident, work, test)
     finally:
         prune(work)
+
+
+def locate(row, root="."):
+    """Index of the row's line in its file under root, or None."""
+    path, number, old = row[1], int(row[2]), row[4]
+    target = os.path.join(root, path)
+    if not os.path.exists(target):
+        return None
+    text = open(target).read().split("\n")
+    if number - 1 < len(text) and old in text[number - 1]:
+        return number - 1
+    # the line moved: take it where the same text stands exactly once
+    matches = [i for i, line in enumerate(text) if old in line]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply_row(row, work):
+    index = locate(row, work)
+    if index is None:
+        return False
+    target = os.path.join(work, row[1])
+    text = open(target).read().split("\n")
+    text[index] = text[index].replace(row[4], row[5], 1)
+    open(target, "w").write("\n".join(text))
+    return True
+
+
+# Equivalence of a surviving row with Yosys: both sides are read with slang,
+# flattened with their memories mapped to flops, and every signal of the
+# committed module is matched by name in the mutated one. The asynchronous
+# resets are modelled as synchronous on both sides, as the SAT solver needs.
+EQUIV_READ = """read_slang --top {top} -F {root}/rtl/arn_switch.f
+hierarchy -top {top}
+proc
+flatten
+memory -nomap
+opt_clean
+rename {top} {side}
+design -stash {side}
+"""
+EQUIV_PROVE = """design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+memory_map
+async2sync
+opt_clean
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple
+equiv_induct
+equiv_status -assert
+"""
+
+
+def prove(ident, top, timeout):
+    rows = [r for r in read_table() if r[0] == ident]
+    if not rows:
+        sys.exit(f"no row {ident}")
+    work = os.path.join("build", "equiv", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    if not apply_row(rows[0], work):
+        sys.exit(f"{ident}: {rows[0][1]}:{rows[0][2]} no longer holds the drawn text")
+    script = os.path.join(work, "equiv.ys")
+    with open(script, "w") as out:
+        out.write(EQUIV_READ.format(top=top, root=".", side="gold"))
+        out.write(EQUIV_READ.format(top=top, root=work, side="gate"))
+        out.write(EQUIV_PROVE)
+    log = os.path.join(work, "equiv.log")
+    start = time.time()
+    try:
+        done = subprocess.run(["yosys", "-q", "-l", log, script], capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired:
+        print(f"{ident} undecided: no result within {timeout} s")
+        return 1
+    status = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", open(log).read())
+    if done.returncode != 0 or not status or status[-1][1] != "0":
+        print(f"{ident} not proved equivalent ({top}, see {log})")
+        return 1
+    print(f"{ident} proved equivalent: {top}, {status[-1][0]} matched signals, {time.time() - start:.0f} s")
+    return 0
+
+
+def relocate():
+    """Move every row to the line where its text now stands."""
+    lines = open(TABLE).read().split("\n")
+    for number, line in enumerate(lines):
+        if line.startswith("#") or not line.strip():
+            continue
+        row = line.split("\t")
+        index = locate(row)
+        if index is None:
+            print(f"{row[0]}: {row[1]}:{row[2]} no longer holds the drawn text once")
+        elif index + 1 != int(row[2]):
+            print(f"{row[0]}: {row[1]} line {row[2]} -> {index + 1}")
+            row[2] = str(index + 1)
+            lines[number] = "\t".join(row)
+    open(TABLE, "w").write("\n".join(lines))
 
 
 def timed_run(row):
@@ -328,11 +420,20 @@ def main():
     run_parser.add_argument("idents", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     sub.add_parser("check")
+    sub.add_parser("relocate")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("ident")
+    prove_parser.add_argument("top", help="module that holds the row, proved alone")
+    prove_parser.add_argument("--timeout", type=int, default=TIMEOUT)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.since, args.only)
     elif args.command == "check":
         check()
+    elif args.command == "relocate":
+        relocate()
+    elif args.command == "prove":
+        return prove(args.ident, args.top, args.timeout)
     else:
         run(args.idents, args.jobs)
 
