@@ -113,12 +113,16 @@ TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$
 top: $(addprefix top-,$(TOP_TESTS))
 
 # The register table is taken from the C header, so the header is checked
-# against the RTL.
+# against the RTL. A model's C++ is compiled in as many files as it has build
+# jobs (TOP_JOBS). CI gives the twelve-port model, which heads the longest
+# chain, more of them than a hand run takes on a shared machine.
+TOP_JOBS ?= 2
+
 top-build-%:
 	@mkdir -p build/top/$*/regs
 	@$(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
 	  --header include/arn_regs.h --out build/top/$*/regs && \
-	  $(VERILATOR_SIM) --top-module arn_tb_top $(call vdefs,$*) \
+	  $(VERILATOR_SIM) --build-jobs $(TOP_JOBS) --top-module arn_tb_top $(call vdefs,$*) \
 	  dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
 	  +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"
 
@@ -192,11 +196,11 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 # -----------------------------------------------------------------------------
 # Start order
 # -----------------------------------------------------------------------------
-# make starts jobs in the order of its goals, so CI names long-first ahead of
-# the others and the longest chains start at once. Names that are no longer
-# targets drop out. The units are ordered by the wall time of one build and
-# run (make unit-NAME on this machine at a load of about 12): fwd 64 s and
-# 36 s, sched 43 s and 22 s, bm 55 s and 9 s.
+# make starts jobs in the order of its goals, so a hand run can name
+# long-first ahead of the others to start the longest chains at once. Names
+# that are no longer targets drop out. The units are ordered by the wall time
+# of one build and run (make unit-NAME on this machine at a load of about 12):
+# fwd 64 s and 36 s, sched 43 s and 22 s, bm 55 s and 9 s.
 LONG_UNITS  := fwd_s4096 fwd sched bm
 unit_rows    = $(shell awk -F'\t' '!/^\#/ && NF {u = $$7; sub(/^unit-/, "", u); sub(/\..*/, "", u); \
                  if (u == "$(1)") print "mutant-" $$1}' dv/mutants.tsv 2>/dev/null)
@@ -231,6 +235,7 @@ CI_GOALS_top-small   = $(call ci_top,small)
 CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) lint unit elab
 CI_GOALS_mutants     = $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) mutants
 CI_NICE_mutants      := nice -n 10
+CI_VARS_top-large    := TOP_JOBS=6
 
 .PHONY: checks $(addprefix ci-,$(CI_PARTS))
 ci: checks
@@ -239,7 +244,7 @@ ci: checks
 checks: $(addprefix ci-,$(CI_PARTS))
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
-	+@$(CI_NICE_$*) $(MAKE) --no-print-directory $(CI_GOALS_$*)
+	+@$(CI_NICE_$*) $(MAKE) --no-print-directory $(CI_VARS_$*) $(CI_GOALS_$*)
 
 clean:
 	rm -rf build

@@ -224,11 +224,16 @@ def apply_row(row, work):
     return True
 
 
-# Equivalence of a surviving row with Yosys: both sides are read with slang,
-# flattened with their memories mapped to flops, and every signal of the
-# committed module is matched by name in the mutated one. The asynchronous
-# resets are modelled as synchronous on both sides, as the SAT solver needs.
-EQUIV_READ = """read_slang --top {top} -F {root}/rtl/arn_switch.f
+# Equivalence of a surviving row with Yosys: both sides are read with slang
+# and flattened, and every signal of the committed module is matched by name
+# in the mutated one. A signal whose width the row changed is matched on its
+# common low bits with --match NAME:BITS. Identical logic, memories included,
+# is merged first, so the solver sees only what the row changed. A memory of
+# the mutated side that is not merged fails the proof. The merged memories
+# are then cut, so both sides read the same free values, which keeps large
+# RAMs out of the solver. The asynchronous resets are modelled as
+# synchronous on both sides, as the SAT solver needs.
+EQUIV_READ = """read_slang --top {top}{defines} -F {root}/rtl/arn_switch.f
 hierarchy -top {top}
 proc
 flatten
@@ -239,18 +244,21 @@ design -stash {side}
 """
 EQUIV_PROVE = """design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-memory_map
 async2sync
 opt_clean
 equiv_make gold gate equiv
 hierarchy -top equiv
+cd equiv
+{match}equiv_struct -icells
+select -assert-none t:$mem_v2 n:*_gate %i
 equiv_simple
+delete t:$mem_v2
 equiv_induct
 equiv_status -assert
 """
 
 
-def prove(ident, top, timeout):
+def prove(ident, top, timeout, defines, match):
     rows = [r for r in read_table() if r[0] == ident]
     if not rows:
         sys.exit(f"no row {ident}")
@@ -261,10 +269,14 @@ def prove(ident, top, timeout):
     if not apply_row(rows[0], work):
         sys.exit(f"{ident}: {rows[0][1]}:{rows[0][2]} no longer holds the drawn text")
     script = os.path.join(work, "equiv.ys")
+    flags = "".join(f" -D{define}" for define in defines)
     with open(script, "w") as out:
-        out.write(EQUIV_READ.format(top=top, root=".", side="gold"))
-        out.write(EQUIV_READ.format(top=top, root=work, side="gate"))
-        out.write(EQUIV_PROVE)
+        out.write(EQUIV_READ.format(top=top, root=".", side="gold", defines=flags))
+        out.write(EQUIV_READ.format(top=top, root=work, side="gate", defines=flags))
+        bits = [item.split(":") for item in match]
+        out.write(EQUIV_PROVE.format(match="".join(
+            f"equiv_add {name}_gold[{int(width) - 1}:0] {name}_gate[{int(width) - 1}:0]\n"
+            for name, width in bits)))
     log = os.path.join(work, "equiv.log")
     start = time.time()
     try:
@@ -277,7 +289,7 @@ def prove(ident, top, timeout):
     if done.returncode != 0 or not status or status[-1][1] != "0":
         print(f"{ident} not proved equivalent ({top}, see {log})")
         return 1
-    print(f"{ident} proved equivalent: {top}, {status[-1][0]} matched signals, {time.time() - start:.0f} s")
+    print(f"{ident} proved equivalent: {top}, {status[-1][0]} signal bits, {time.time() - start:.0f} s")
     return 0
 
 
@@ -393,7 +405,8 @@ def run(idents, jobs):
         for ident, verdict, note, start, end in pool.map(timed_run, rows):
             if note == "survived" and ident in equivalent:
                 status, reason = equivalent[ident]
-                verdict, note = "known", f"survived, {'proved equivalent with eqy' if status == 'eqy' else 'waived'}: {reason}"
+                how = {"eqy": "proved equivalent with eqy", "yosys": "proved equivalent with Yosys"}
+                verdict, note = "known", f"survived, {how.get(status, 'waived')}: {reason}"
             elif ident in equivalent:
                 note += ", listed as equivalent but killed: remove it from the list"
                 verdict = "fail"
@@ -425,6 +438,10 @@ def main():
     prove_parser.add_argument("ident")
     prove_parser.add_argument("top", help="module that holds the row, proved alone")
     prove_parser.add_argument("--timeout", type=int, default=TIMEOUT)
+    prove_parser.add_argument("--define", nargs="*", default=[],
+                              help="build defines, as NAME=VALUE")
+    prove_parser.add_argument("--match", nargs="*", default=[],
+                              help="signals whose width the row changed, as NAME:BITS")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.since, args.only)
@@ -433,7 +450,7 @@ def main():
     elif args.command == "relocate":
         relocate()
     elif args.command == "prove":
-        return prove(args.ident, args.top, args.timeout)
+        return prove(args.ident, args.top, args.timeout, args.define, args.match)
     else:
         run(args.idents, args.jobs)
 
