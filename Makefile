@@ -21,8 +21,9 @@ sdefs = $(foreach d,$(DEFINES_$(1)),-D$(d))
 RTL_F      := rtl/arn_switch.f
 CHECKERS_F := rtl/arn_checkers.f
 
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal \
-                 --x-initial unique --x-assign unique -j 2
+VERILATOR_RUN := verilator --binary --timing --assert -Wno-fatal \
+                 --x-initial unique --x-assign unique
+VERILATOR_SIM := $(VERILATOR_RUN) -j 2
 
 # Most unit runs take seconds while their models take minutes to compile, so
 # unit models are compiled without C++ optimization. The units listed in
@@ -113,16 +114,17 @@ TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$
 top: $(addprefix top-,$(TOP_TESTS))
 
 # The register table is taken from the C header, so the header is checked
-# against the RTL. A model's C++ is compiled in as many files as it has build
-# jobs (TOP_JOBS). CI gives the twelve-port model, which heads the longest
-# chain, more of them than a hand run takes on a shared machine.
+# against the RTL. Verilator compiles a model's C++ in as many files as it
+# has jobs (TOP_JOBS), so the build can use no more cores than that. CI gives
+# the twelve-port model, which heads the longest chain, more jobs than a hand
+# run takes on a shared machine.
 TOP_JOBS ?= 2
 
 top-build-%:
 	@mkdir -p build/top/$*/regs
 	@$(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
 	  --header include/arn_regs.h --out build/top/$*/regs && \
-	  $(VERILATOR_SIM) --build-jobs $(TOP_JOBS) --top-module arn_tb_top $(call vdefs,$*) \
+	  $(VERILATOR_RUN) -j $(TOP_JOBS) --top-module arn_tb_top $(call vdefs,$*) \
 	  dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
 	  +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"
 
