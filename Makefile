@@ -116,8 +116,8 @@ top: $(addprefix top-,$(TOP_TESTS))
 # The register table is taken from the C header, so the header is checked
 # against the RTL. Verilator compiles a model's C++ in as many files as it
 # has jobs (TOP_JOBS), so the build can use no more cores than that. CI gives
-# the twelve-port model, which heads the longest chain, more jobs than a hand
-# run takes on a shared machine.
+# the twelve-port and default models, which head the two longest chains, more
+# jobs than a hand run takes on a shared machine.
 TOP_JOBS ?= 2
 
 top-build-%:
@@ -238,6 +238,7 @@ CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) 
 CI_GOALS_mutants     = $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) mutants
 CI_NICE_mutants      := nice -n 10
 CI_VARS_top-large    := TOP_JOBS=6
+CI_VARS_top-default  := TOP_JOBS=4
 
 .PHONY: checks $(addprefix ci-,$(CI_PARTS))
 ci: checks
