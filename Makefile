@@ -117,7 +117,9 @@ top: $(addprefix top-,$(TOP_TESTS))
 # against the RTL. Verilator compiles a model's C++ in as many files as it
 # has jobs (TOP_JOBS), so the build can use no more cores than that. CI gives
 # the twelve-port and default models, which head the two longest chains, more
-# jobs than a hand run takes on a shared machine.
+# jobs than a hand run takes on a shared machine. On this machine at a load of
+# about 20, make top-build-large took 1,147 s with two jobs and 744 s with six
+# (1,378 and 1,289 CPU seconds with the stream_fill run that followed).
 TOP_JOBS ?= 2
 
 top-build-%:
