@@ -32,6 +32,7 @@ TABLE = "dv/mutants.tsv"
 # has run one bm row for 20 minutes, so the bound sits well above that.
 TIMEOUT = 3600
 EQUIVALENT = "dv/mutants_equivalent.tsv"
+KNOWN = "doc/known_issues.rst"
 HEADER = (
     "# Deliberate test bugs. Each row is one fault applied to a copy of the\n"
     "# tree and run against its test; it never enters the product.\n"
@@ -395,6 +396,7 @@ def run(idents, jobs):
     rows = read_table()
     os.makedirs("build/results", exist_ok=True)
     equivalent, _ = read_equivalent()
+    known = open(KNOWN).read() if os.path.exists(KNOWN) else ""
     if idents:
         unknown = set(idents) - {r[0] for r in rows}
         for ident in sorted(unknown):
@@ -410,6 +412,9 @@ def run(idents, jobs):
             elif ident in equivalent:
                 note += ", listed as equivalent but killed: remove it from the list"
                 verdict = "fail"
+            # a failing row that the known-issues list names is recorded as known, as check.sh does
+            if verdict == "fail" and f"``mutant-{ident}``" in known:
+                verdict, note = "known", note + ", listed in the known-issues list"
             for stale in ("pass", "fail", "known"):
                 path = f"build/results/mutant-{ident}.{stale}"
                 if os.path.exists(path):
