@@ -75,7 +75,7 @@ build unless stated.
 The test command, which CI runs, is:
 
 ```
-make long-first lint test elab mutants
+make checks
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
@@ -84,7 +84,9 @@ every unit test and the top-level tests with fixed seeds, assertions on and
 random initial state. `make elab` reads the whole design in Yosys and fails on
 any latch, combinational loop, undriven or multiply driven net. `make mutants`
 runs the deliberate test bugs of `dv/mutants.tsv`, each row as its own check.
-`long-first` only starts the longest checks ahead of the others. `make model`
+`make checks` runs all four, each top-level build with its tests, the units
+and the mutant rows as separate makes that share the job slots (`make -j8
+checks` on eight cores). `make model`
 runs the Murphi protocol models and `make formal` the SymbiYosys proofs, both
 outside CI.
 
