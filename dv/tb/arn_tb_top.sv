@@ -175,6 +175,7 @@ module arn_tb_top;
     if (test == null) test = arn_tb_stream_tests_pkg::create_stream_test(name, env);
     if (test == null) test = arn_tb_isolation_pkg::create_isolation_test(name, env);
     if (test == null) test = arn_tb_gate_tests_pkg::create_gate_test(name, env);
+    if (test == null) test = arn_tb_preempt_tests_pkg::create_preempt_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();
