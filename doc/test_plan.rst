@@ -349,6 +349,22 @@ gate_step_pins      A backward time step of 30,145 ns mid-schedule. No frame    
 gate_shaper         Strict priority, CBS and DWRR with the gates open, shares    Credit read back within loCredit and at
                     against a shaper model with WIRE_OVERHEAD, loCredit and      hiCredit.
                     hiCredit.
+preempt_gate_burst  Preemptable class 2 open 5 us and express class 7 open 7 us  Preempted frame whose remainder no longer fits
+                    of an 8-us cycle, with a guard band of 16 bytes. Long class  (DR-3). Express windows kept.
+                    2 frames run into every close, and bursts of two to five
+                    express frames reach the pins 80 to 1,200 ns before it. An
+                    mPacket monitor of its own checks every fragment and express
+                    frame against the gate windows of the model, and every frame
+                    arrives once.
+preempt_flood_gates Back-to-back 64-byte and mixed-size preemptable frames       Guard hold under a preemptable flood.
+                    through a gate open 2.5 us of 4 us, with express frames
+                    between them. Every frame once and intact, none across a
+                    close.
+preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 0.8 ns a   Cut rule of Port MAC section 3.5.4 at the pins.
+                    byte of the shortest fragment, Set-And-Hold-MAC and Set-And- Frames that cannot be cut once started.
+                    Release-MAC in the list. Every cut checked against the rule,
+                    and every fragment on the line once the list hold has
+                    reached the MAC ends at its first permitted cut.
 =================== ============================================================ ===============================================
 
 3 Requirements and review findings
@@ -360,9 +376,12 @@ level are listed in the following table with the test that covers each.
 =================================== ================================ ==========================================
 Finding or requirement              Test                             Note
 =================================== ================================ ==========================================
-DR-3, preemptable remainder after   gate_hold                        Hold from the list, no preemptable byte
-a gate close                                                         across a close. The express side is
-                                                                     covered by mm_cut_edge and residence_busy.
+DR-3, preemptable remainder after   gate_hold, preempt_gate_burst,   Hold from the list and guard hold, no
+a gate close                        preempt_flood_gates,             preemptable byte across a close. The
+                                    preempt_frag_size                express side is covered by mm_cut_edge
+                                                                     and residence_busy, and express bursts
+                                                                     just before a close by
+                                                                     preempt_gate_burst.
 MM-A, four lost continuations       mm_rx_errors                     Frame discarded, next frame arrives.
 MM-B, port reset while suspended    mm_rx_errors                     Continuations after the reset find no
                                                                      frame open.
