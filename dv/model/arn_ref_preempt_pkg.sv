@@ -65,14 +65,6 @@ package arn_ref_preempt_pkg;
     return cut % MM_CUT_ALIGN == 0 && cut - fragment_start >= minimum && length - cut >= minimum;
   endfunction
 
-  // Longest run of a frame from byte s without a permitted cut
-  function automatic int mm_longest_run(int length, int fragment_start, int minimum);
-    for (int cut = fragment_start + 1; cut < length; cut++) begin
-      if (mm_cut_permitted(length, fragment_start, cut, minimum)) return cut - fragment_start;
-    end
-    return length - fragment_start;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Open windows of one class
   // ---------------------------------------------------------------------------
@@ -132,12 +124,6 @@ package arn_ref_preempt_pkg;
       end
       close_margin = close_ns[index] + spread_ns - guard_ns - last_ns;
       return open_margin < close_margin ? open_margin : close_margin;
-    endfunction
-
-    // Close of the window in force at a time, or 1e18
-    function real close_after(real time_ns);
-      int index = window_at(time_ns);
-      return index < 0 ? -1.0e18 : close_ns[index];
     endfunction
   endclass
 

@@ -80,8 +80,11 @@ package arn_tb_preempt_tests_pkg;
     int                     min_fragment;
 
     // List hold periods in PTP time: the latest rise and the earliest fall
+    // in the scheduler, and the entry start after which no preemptable byte
+    // may reach the pins until the release
     real                    hold_from_ns[$];
     real                    hold_until_ns[$];
+    real                    hold_entry_ns[$];
 
     // Decoder
     int                     state;
@@ -106,14 +109,13 @@ package arn_tb_preempt_tests_pkg;
     int                     resumed_later;
     int                     cut_by_express;
     int                     hold_cuts;
-    int                     hold_checked;
     int                     mpackets;
     int                     not_expected;
     real                    least_open_ns;
     real                    least_close_ns;
     real                    least_hold_ns;
     int                     worst_run;
-    logic                   last_kind_cut;
+    bit                     last_kind_cut;
 
     function new(arn_tb_env test_env, int gated_port);
       env            = test_env;
@@ -155,6 +157,7 @@ package arn_tb_preempt_tests_pkg;
           longint entry_ns = start_ns + cycle * list.cycle_time + offset;
           if (list.operation[k] == OP_HOLD_MAC) begin
             hold_from_ns.push_back(real'(entry_ns - advance_ns) + PTP_INCREMENT_NS);
+            hold_entry_ns.push_back(real'(entry_ns));
           end
           if (list.operation[k] == OP_RELEASE_MAC && hold_from_ns.size() > hold_until_ns.size()) begin
             hold_until_ns.push_back(real'(entry_ns - advance_ns - min_latency_ns));
@@ -222,6 +225,19 @@ package arn_tb_preempt_tests_pkg;
       end
     endfunction
 
+    // No preemptable byte between a Set-And-Hold-MAC entry and the release
+    function void check_hold_bytes(real first_ns, real last_ns, int tclass);
+      foreach (hold_entry_ns[k]) begin
+        real margin = hold_entry_ns[k] - last_ns;
+        if (first_ns >= hold_until_ns[k] || last_ns < hold_entry_ns[k] - 2_000.0) continue;
+        if (margin < least_hold_ns) least_hold_ns = margin;
+        if (margin < -tolerance_ns) begin
+          error($sformatf("class %0d fragment at %0.1f to %0.1f ns runs %0.1f ns past Set-And-Hold-MAC at %0.1f ns",
+                          tclass, first_ns, last_ns, -margin, hold_entry_ns[k]));
+        end
+      end
+    endfunction
+
     // A frame is whole: its cuts against the rule of its length, the cut
     // at a list hold, and its content against the frames sent
     function void complete(arn_pin_frame item, int length);
@@ -250,7 +266,6 @@ package arn_tb_preempt_tests_pkg;
           decision_ns = item.byte_ns[n - MM_CUT_ALIGN] - DECISION_LEAD_NS;
           period      = hold_at(decision_ns - HOLD_SYNC_NS - tolerance_ns);
           if (period < 0 || hold_at(decision_ns + tolerance_ns) != period) continue;
-          hold_checked++;
           error($sformatf("class %0d frame of %0d bytes not cut at byte %0d, permitted and decided at %0.1f ns, %0.1f ns after the list hold at %0.1f ns, fragment bytes %0d to %0d",
                           item.tclass, length, n, decision_ns, decision_ns - hold_from_ns[period],
                           hold_from_ns[period], from, to - 1));
@@ -382,6 +397,7 @@ package arn_tb_preempt_tests_pkg;
             item.byte_ns.push_back(body_ns[i]);
           end
           if (kind == MM_KIND_INITIAL) item.tclass = class_of(item.data);
+          check_hold_bytes(mpacket_start_ns, end_ns, item.tclass);
           item.fragment_start_ns.push_back(mpacket_start_ns);
           item.fragment_end_ns.push_back(end_ns);
           if (item.tclass >= 0) fragments[item.tclass]++;
@@ -718,9 +734,10 @@ package arn_tb_preempt_tests_pkg;
   // ---------------------------------------------------------------------------
   // addFragSize 1 to 3 against Set-And-Hold-MAC and Set-And-Release-MAC
   // ---------------------------------------------------------------------------
-  // Preemptable class 2 is open for 3 us after Set-And-Release-MAC, express
-  // class 7 for the whole 5-us cycle, and Set-And-Hold-MAC starts its 2-us
-  // window. HOLD_ADVANCE grows by 0.8 ns for every byte added to the
+  // Classes 2 (preemptable) and 7 (express) are open throughout a 5-us cycle
+  // whose last 2 us start with Set-And-Hold-MAC, and Set-And-Release-MAC
+  // starts the cycle. Only the list hold keeps class 2 off the line in the
+  // held window. HOLD_ADVANCE grows by 0.8 ns for every byte added to the
   // shortest fragment. Frames of 2M + 3 bytes and just below cannot be cut
   // once their first fragment has started.
   class arn_test_preempt_frag_size extends arn_test_preempt_base;
@@ -728,7 +745,6 @@ package arn_tb_preempt_tests_pkg;
     localparam longint CYCLE_NS = 5_000;
 
     int     checked_cuts[4];
-    real    least_close[4];
 
     function new(arn_tb_env test_env);
       super.new(test_env, 1_800_000);
@@ -761,15 +777,18 @@ package arn_tb_preempt_tests_pkg;
 
         list = new();
         list.add(8'h84, 3_000, OP_RELEASE_MAC);
-        list.add(8'h80, 2_000, OP_HOLD_MAC);
+        list.add(8'h84, 2_000, OP_HOLD_MAC);
         list.cycle_time = CYCLE_NS;
         list.extension  = 0;
         pins.least_close_ns = 1.0e18;
+        pins.worst_run      = 0;
         cuts_before         = pins.hold_cuts;
         errors_before       = pins.errors;
         start_list(list, CYCLES + 12);
         pins.hold_from_ns.delete();
         pins.hold_until_ns.delete();
+        pins.hold_entry_ns.delete();
+        pins.least_hold_ns = 1.0e18;
         pins.add_hold_periods(list, list_start_ns, CYCLES + 12, advance_ns, MIN_LATENCY_NS);
 
         for (int cycle = 1; cycle < CYCLES; cycle++) begin
@@ -781,20 +800,19 @@ package arn_tb_preempt_tests_pkg;
             void'(send_at(preempt, size, sim_at(cycle_ns - 3_000.0 + real'(k) * 400.0)));
           end
           void'(send_at(express, $urandom_range(64, 300),
-                        sim_at(cycle_ns + real'($urandom_range(200, 2_800)))));
+                        sim_at(cycle_ns + real'($urandom_range(200, 4_600)))));
           env.wait_cycles(int'(real'(CYCLE_NS) / PTP_INCREMENT_NS));
         end
         env.drain(400_000, 6_000);
         write_sch(SCH_GATE_ENABLED, 0);
 
         checked_cuts[add_frag_size] = pins.hold_cuts - cuts_before;
-        least_close[add_frag_size]  = pins.least_close_ns;
         check(pins.hold_cuts > cuts_before,
               $sformatf("no preemptable frame was cut at the list hold with addFragSize %0d",
                         add_frag_size));
-        $display("FIGURE preempt_frag_size addFragSize %0d HOLD_ADVANCE %0d ns: %0d cuts in a list hold, least margin %0.1f ns before a close with %0.1f ns spread, %0d errors (make top-default.preempt_frag_size)",
-                 add_frag_size, advance_ns, checked_cuts[add_frag_size],
-                 least_close[add_frag_size], pins.spread_ns, pins.errors - errors_before);
+        $display("FIGURE preempt_frag_size addFragSize %0d HOLD_ADVANCE %0d ns: %0d cuts in a list hold, last preemptable byte %0.1f ns before Set-And-Hold-MAC at the least, longest run without a cut %0d bytes, %0d errors (make top-default.preempt_frag_size)",
+                 add_frag_size, advance_ns, checked_cuts[add_frag_size], pins.least_hold_ns,
+                 pins.worst_run, pins.errors - errors_before);
       end
       finish_checks("preempt_frag_size", list_start_ns + (CYCLES + 12) * CYCLE_NS);
     endtask
