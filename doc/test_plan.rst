@@ -350,21 +350,24 @@ gate_shaper         Strict priority, CBS and DWRR with the gates open, shares   
                     against a shaper model with WIRE_OVERHEAD, loCredit and      hiCredit.
                     hiCredit.
 preempt_gate_burst  Preemptable class 2 open 5 us and express class 7 open 7 us  Preempted frame whose remainder no longer fits
-                    of an 8-us cycle, with a guard band of 16 bytes. Long class  (DR-3). Express windows kept.
-                    2 frames run into every close, and bursts of two to five
-                    express frames reach the pins 80 to 1,200 ns before it. An
-                    mPacket monitor of its own checks every fragment and express
-                    frame against the gate windows of the model, and every frame
-                    arrives once.
+                    of an 8-us cycle, with a guard band of 16 bytes. In every    (DR-3). Express windows kept.
+                    other cycle four class 2 frames wait at the opening, the
+                    last of them ending 400 to 900 ns before the close, and a
+                    burst of three to five express frames reaches the pins 1,000
+                    to 1,900 ns before it. An mPacket monitor of its own checks
+                    every fragment and express frame against the gate windows of
+                    the model, and every frame arrives once.
 preempt_flood_gates Back-to-back 64-byte and mixed-size preemptable frames       Guard hold under a preemptable flood.
                     through a gate open 2.5 us of 4 us, with express frames
                     between them. Every frame once and intact, none across a
                     close.
 preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 0.8 ns a   Cut rule of Port MAC section 3.5.4 at the pins.
-                    byte of the shortest fragment, Set-And-Hold-MAC and Set-And- Frames that cannot be cut once started.
-                    Release-MAC in the list. Every cut checked against the rule,
-                    and every fragment on the line once the list hold has
-                    reached the MAC ends at its first permitted cut.
+                    byte of the shortest fragment. Set-And-Hold-MAC and Set-And- Frames that cannot be cut once started.
+                    Release-MAC in a list that keeps the preemptable class open.
+                    Every cut checked against the rule, every fragment on the
+                    line once the list hold has reached the MAC ends at its
+                    first permitted cut, and no preemptable byte reaches the
+                    pins between Set-And-Hold-MAC and the release.
 =================== ============================================================ ===============================================
 
 3 Requirements and review findings

@@ -350,6 +350,7 @@ package arn_tb_preempt_tests_pkg;
           if (check != mm_fcs_of(crc)) error($sformatf("express frame of %0d bytes with a bad FCS", length));
           check_span(item.tclass, mpacket_start_ns, end_ns, "express frame");
           if (last_kind_cut) cut_by_express++;
+          last_kind_cut = 0;
           if (item.tclass >= 0) begin
             fragments[item.tclass]++;
             complete(item, length);
@@ -576,6 +577,10 @@ package arn_tb_preempt_tests_pkg;
       return time_ps > $time ? time_ps : $time;
     endfunction
 
+    function string margin_text(real margin_ns);
+      return margin_ns > 1.0e12 ? "none" : $sformatf("%0.1f ns", margin_ns);
+    endfunction
+
     task finish_checks(string name, longint end_ns);
       check(real'(ptp_at(env.cycles())) < real'(end_ns), "traffic outlasted the modelled schedule");
       check_anchor();
@@ -583,9 +588,10 @@ package arn_tb_preempt_tests_pkg;
             $sformatf("%0d of %0d frames never seen whole at the pins", pins.missing(),
                       pins.expected_total));
       check(pins.open_frame == null, "a preemptable frame is still open at the end");
-      $display("FIGURE %s %0d mPackets, %0d frames, %0d cut, %0d resumed in a later window, %0d cuts followed by an express frame, least margin %0.1f ns after an opening and %0.1f ns before a close with %0.1f ns spread and %0.1f ns guard band, tolerance %0.1f ns (make top-default.%s)",
+      $display("FIGURE %s %0d mPackets, %0d frames, %0d cut, %0d resumed in a later window, %0d cuts followed by an express frame, least margin %s after an opening and %s before a close with %0.1f ns spread and %0.1f ns guard band, tolerance %0.1f ns (make top-default.%s)",
                name, pins.mpackets, pins.expected_total - pins.missing(), pins.cut_frames,
-               pins.resumed_later, pins.cut_by_express, pins.least_open_ns, pins.least_close_ns,
+               pins.resumed_later, pins.cut_by_express, margin_text(pins.least_open_ns),
+               margin_text(pins.least_close_ns),
                pins.spread_ns, pins.guard_ns, pins.tolerance_ns, name);
     endtask
   endclass
@@ -810,8 +816,8 @@ package arn_tb_preempt_tests_pkg;
         check(pins.hold_cuts > cuts_before,
               $sformatf("no preemptable frame was cut at the list hold with addFragSize %0d",
                         add_frag_size));
-        $display("FIGURE preempt_frag_size addFragSize %0d HOLD_ADVANCE %0d ns: %0d cuts in a list hold, last preemptable byte %0.1f ns before Set-And-Hold-MAC at the least, longest run without a cut %0d bytes, %0d errors (make top-default.preempt_frag_size)",
-                 add_frag_size, advance_ns, checked_cuts[add_frag_size], pins.least_hold_ns,
+        $display("FIGURE preempt_frag_size addFragSize %0d HOLD_ADVANCE %0d ns: %0d cuts in a list hold, last preemptable byte %s before Set-And-Hold-MAC at the least, longest fragment %0d bytes, %0d errors (make top-default.preempt_frag_size)",
+                 add_frag_size, advance_ns, checked_cuts[add_frag_size], margin_text(pins.least_hold_ns),
                  pins.worst_run, pins.errors - errors_before);
       end
       finish_checks("preempt_frag_size", list_start_ns + (CYCLES + 12) * CYCLE_NS);
