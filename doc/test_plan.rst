@@ -361,13 +361,13 @@ preempt_flood_gates Back-to-back 64-byte and mixed-size preemptable frames      
                     through a gate open 2.5 us of 4 us, with express frames
                     between them. Every frame once and intact, none across a
                     close.
-preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 0.8 ns a   Cut rule of Port MAC section 3.5.4 at the pins.
-                    byte of the shortest fragment. Set-And-Hold-MAC and Set-And- Frames that cannot be cut once started.
-                    Release-MAC in a list that keeps the preemptable class open.
-                    Every cut checked against the rule, every fragment on the
-                    line once the list hold has reached the MAC ends at its
-                    first permitted cut, and no preemptable byte reaches the
-                    pins between Set-And-Hold-MAC and the release.
+preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a Cut rule of Port MAC section 3.5.4 at the pins.
+                    step (Egress Scheduler section 7.1). Set-And-Hold-MAC and    Frames that cannot be cut once started.
+                    Set-And-Release-MAC in a list that keeps the preemptable
+                    class open. Every cut checked against the rule, every
+                    fragment on the line once the list hold has reached the MAC
+                    ends at its first permitted cut, and no preemptable byte
+                    reaches the pins between Set-And-Hold-MAC and the release.
 =================== ============================================================ ===============================================
 
 3 Requirements and review findings

@@ -743,9 +743,9 @@ package arn_tb_preempt_tests_pkg;
   // Classes 2 (preemptable) and 7 (express) are open throughout a 5-us cycle
   // whose last 2 us start with Set-And-Hold-MAC, and Set-And-Release-MAC
   // starts the cycle. Only the list hold keeps class 2 off the line in the
-  // held window. HOLD_ADVANCE grows by 0.8 ns for every byte added to the
-  // shortest fragment. Frames of 2M + 3 bytes and just below cannot be cut
-  // once their first fragment has started.
+  // held window. HOLD_ADVANCE grows by 128 byte times for every step of
+  // addFragSize, the growth of the longest run to a permitted cut. Frames of
+  // 2M + 3 bytes and just below cannot be cut once they have started.
   class arn_test_preempt_frag_size extends arn_test_preempt_base;
     localparam int     CYCLES   = 24;
     localparam longint CYCLE_NS = 5_000;
@@ -777,7 +777,7 @@ package arn_tb_preempt_tests_pkg;
         int           errors_before;
         int           cuts_before;
         minimum    = mm_min_fragment(add_frag_size);
-        advance_ns = RESET_HOLD_ADVANCE_NS + (longint'(64 * add_frag_size) * 8 + 9) / 10;
+        advance_ns = RESET_HOLD_ADVANCE_NS + (longint'(128 * add_frag_size) * 8 + 9) / 10;
         frag_size(add_frag_size);
         write_sch(SCH_HOLD_ADVANCE_REG, 32'(advance_ns));
 
