@@ -299,9 +299,9 @@ regs_header         Every register of the C header with an offset and a reset   
                     built against the header writes the table.
 isolation           A flood at line rate (64-byte, then 64 to 9,216 bytes) and a Metered and reserved stream sharing one egress
                     stream at ten times its meter beside credit-based classes 5  queue (DR-2). Scheduled class with its own
-                    and 6 and a scheduled class 4 with its own gate window. Every window.
-                    reserved frame within its Egress Scheduler section 11 bound,
-                    zero loss, metered colours against a window model,
+                    and 6 and a scheduled class 4 with its own gate window.      window.
+                    Every reserved frame within its Egress Scheduler section
+                    11 bound, zero loss, metered colours against a window model,
                     ``QUEUE_DROP`` equal to the lost copies. Worst latency of
                     each stream printed with its bound.
 isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood.
@@ -378,6 +378,25 @@ gate_config_change  Out-of-range and busy-time writes refused with no effect, a 
                     refused while resynchronising. ConfigChangeTime,
                     ConfigPending, ConfigChangeError and every Oper object read
                     back against the model after each change.
+preempt_gate_burst  Preemptable class 2 open 5 us and express class 7 open 7 us  Preempted frame whose remainder no longer fits
+                    of an 8-us cycle, with a guard band of 16 bytes. In every    (DR-3). Express windows kept.
+                    other cycle four class 2 frames wait at the opening, the
+                    last of them ending 400 to 900 ns before the close, and a
+                    burst of three to five express frames reaches the pins 1,000
+                    to 1,900 ns before it. An mPacket monitor of its own checks
+                    every fragment and express frame against the gate windows of
+                    the model, and every frame arrives once.
+preempt_flood_gates Back-to-back 64-byte and mixed-size preemptable frames       Guard hold under a preemptable flood.
+                    through a gate open 2.5 us of 4 us, with express frames
+                    between them. Every frame once and intact, none across a
+                    close.
+preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a Cut rule of Port MAC section 3.5.4 at the pins.
+                    step (Egress Scheduler section 7.1). Set-And-Hold-MAC and    Frames that cannot be cut once started.
+                    Set-And-Release-MAC in a list that keeps the preemptable
+                    class open. Every cut checked against the rule, every
+                    fragment on the line once the list hold has reached the MAC
+                    ends at its first permitted cut, and no preemptable byte
+                    reaches the pins between Set-And-Hold-MAC and the release.
 =================== ============================================================ ===============================================
 
 3 Requirements and review findings
@@ -389,9 +408,12 @@ level are listed in the following table with the test that covers each.
 =================================== ================================ ==========================================
 Finding or requirement              Test                             Note
 =================================== ================================ ==========================================
-DR-3, preemptable remainder after   gate_hold                        Hold from the list, no preemptable byte
-a gate close                                                         across a close. The express side is
-                                                                     covered by mm_cut_edge and residence_busy.
+DR-3, preemptable remainder after   gate_hold, preempt_gate_burst,   Hold from the list and guard hold, no
+a gate close                        preempt_flood_gates,             preemptable byte across a close. The
+                                    preempt_frag_size                express side is covered by mm_cut_edge
+                                                                     and residence_busy, and express bursts
+                                                                     just before a close by
+                                                                     preempt_gate_burst.
 MM-A, four lost continuations       mm_rx_errors                     Frame discarded, next frame arrives.
 MM-B, port reset while suspended    mm_rx_errors                     Continuations after the reset find no
                                                                      frame open.
