@@ -43,15 +43,15 @@ A record of a frame that was received without error, is not already dropped
 and has ``stream_valid`` set is checked in the following order. The first
 check that fails decides the drop reason.
 
-====== ====================================== ============== ====================
-Step   Check                                  Drop reason    Counter event
-====== ====================================== ============== ====================
-1      Stream blocked (section 5)             ``DROP_SDU``   ``not_passing_sdu``
-2      Length above a non-zero maximum SDU    ``DROP_SDU``   ``not_passing_sdu``
+====== ====================================== =============== ====================
+Step   Check                                  Drop reason     Counter event
+====== ====================================== =============== ====================
+1      Stream blocked (section 5)             ``DROP_SDU``    ``not_passing_sdu``
+2      Length above a non-zero maximum SDU    ``DROP_SDU``    ``not_passing_sdu``
 3      Gate closed (``gate_open`` clear)      ``DROP_FILTER`` ``not_passing``
 4      Meter colour red                       ``DROP_FILTER`` ``red``
 5      Meter colour yellow with DropOnYellow  ``DROP_FILTER`` ``red``
-====== ====================================== ============== ====================
+====== ====================================== =============== ====================
 
 A frame that fails step 2 of a filter with ``BLOCK_OVERSIZE`` set blocks the
 stream. A frame that fails step 3 of a gate with ``INVALID_RX_ENABLE`` set
@@ -329,35 +329,35 @@ registers are listed below.
 
 =============== ============================ ====== ========== =================================================
 Offset          Name                         Access Reset      Description
-=============== ============================ ====== ========== =================================================
-0x000           ``MIN_INTERVAL``             RO     0x3E8      Minimum gate entry interval in ns
-0x004           ``POOL_SIZE``                RO     0x400      Gate list pool entries
-0x100           ``GATE_INDEX``               RW     0x0        Gate of the gate window
-0x104           ``GATE_CTRL``                RW     0x1        Administrative state, section 6.1
-0x108           ``GATE_LIST``                RW     0x0        ``BASE`` in 9:0, ``LENGTH`` in 26:16
-0x10C           ``GATE_CYCLE_TIME``          RW     0x0        Cycle time in ns
-0x110           ``GATE_CYCLE_EXT``           RW     0x0        Cycle time extension in ns
-0x114           ``GATE_BASE_NS``             RW     0x0        Base time, nanoseconds
-0x118           ``GATE_BASE_SEC_LOW``        RW     0x0        Base time, seconds bits 31:0
-0x11C           ``GATE_BASE_SEC_HIGH``       RW     0x0        Base time, seconds bits 47:32
-0x120           ``GATE_CMD``                 RW     0x0        Command on write, status on read
-0x124           ``GATE_OPER``                RO     0x0        Operational state, section 6.1
-0x200           ``POOL_INDEX``               RW     0x0        Pool entry of the pool window
-0x204           ``POOL_STATE``               RW     0x0        Entry state, as ``GATE_CTRL`` bits 4:0
-0x208           ``POOL_INTERVAL``            RW     0x0        Entry interval in ns
-0x20C           ``POOL_CMD``                 RW     0x0        Command on write, status on read
-0x300           ``METER_INDEX``              RW     0x0        Meter of the meter window
-0x304           ``METER_CIR``                RW     0x0        Committed rate, 2^-24 byte per cycle
-0x308           ``METER_CBS``                RW     0x0        Committed burst size in bytes, 23:0
-0x30C           ``METER_EIR``                RW     0x0        Excess rate, 2^-24 byte per cycle
-0x310           ``METER_EBS``                RW     0x0        Excess burst size in bytes, 23:0
-0x314           ``METER_CTRL``               RW     0x0        Meter flags, section 6.2
-0x318           ``METER_CMD``                RW     0x0        Command on write, status on read
-0x400+4w        ``METER_MARK_RED[w]``        W1C    0x0        MarkAllFramesRed of meters 32w to 32w+31
-0x600+4w        ``GATE_INVALID_RX_ENABLE[w]`` RW    0x0        INVALID_RX_ENABLE of gates 32w to 32w+31
-0x680+4w        ``GATE_CLOSED_INVALID_RX[w]`` W1C   0x0        CLOSED_INVALID_RX of gates 32w to 32w+31
-0x800+4w        ``STREAM_BLOCKED[w]``        W1C    0x0        Blocked state of handles 32w to 32w+31
-=============== ============================ ====== ========== =================================================
+=============== ============================= ====== ========== =================================================
+0x000           ``MIN_INTERVAL``              RO     0x3E8      Minimum gate entry interval in ns
+0x004           ``POOL_SIZE``                 RO     0x400      Gate list pool entries
+0x100           ``GATE_INDEX``                RW     0x0        Gate of the gate window
+0x104           ``GATE_CTRL``                 RW     0x1        Administrative state, section 6.1
+0x108           ``GATE_LIST``                 RW     0x0        ``BASE`` in 9:0, ``LENGTH`` in 26:16
+0x10C           ``GATE_CYCLE_TIME``           RW     0x0        Cycle time in ns
+0x110           ``GATE_CYCLE_EXT``            RW     0x0        Cycle time extension in ns
+0x114           ``GATE_BASE_NS``              RW     0x0        Base time, nanoseconds
+0x118           ``GATE_BASE_SEC_LOW``         RW     0x0        Base time, seconds bits 31:0
+0x11C           ``GATE_BASE_SEC_HIGH``        RW     0x0        Base time, seconds bits 47:32
+0x120           ``GATE_CMD``                  RW     0x0        Command on write, status on read
+0x124           ``GATE_OPER``                 RO     0x0        Operational state, section 6.1
+0x200           ``POOL_INDEX``                RW     0x0        Pool entry of the pool window
+0x204           ``POOL_STATE``                RW     0x0        Entry state, as ``GATE_CTRL`` bits 4:0
+0x208           ``POOL_INTERVAL``             RW     0x0        Entry interval in ns
+0x20C           ``POOL_CMD``                  RW     0x0        Command on write, status on read
+0x300           ``METER_INDEX``               RW     0x0        Meter of the meter window
+0x304           ``METER_CIR``                 RW     0x0        Committed rate, 2^-24 byte per cycle
+0x308           ``METER_CBS``                 RW     0x0        Committed burst size in bytes, 23:0
+0x30C           ``METER_EIR``                 RW     0x0        Excess rate, 2^-24 byte per cycle
+0x310           ``METER_EBS``                 RW     0x0        Excess burst size in bytes, 23:0
+0x314           ``METER_CTRL``                RW     0x0        Meter flags, section 6.2
+0x318           ``METER_CMD``                 RW     0x0        Command on write, status on read
+0x400+4w        ``METER_MARK_RED[w]``         W1C    0x0        MarkAllFramesRed of meters 32w to 32w+31
+0x600+4w        ``GATE_INVALID_RX_ENABLE[w]``  RW    0x0        INVALID_RX_ENABLE of gates 32w to 32w+31
+0x680+4w        ``GATE_CLOSED_INVALID_RX[w]``  W1C   0x0        CLOSED_INVALID_RX of gates 32w to 32w+31
+0x800+4w        ``STREAM_BLOCKED[w]``         W1C    0x0        Blocked state of handles 32w to 32w+31
+=============== ============================= ====== ========== =================================================
 
 ``w`` runs to 15 for the meters, to 7 for the gates and to
 ``NUM_STREAMS / 32 - 1`` for the handles. A W1C register clears the bits
