@@ -327,7 +327,7 @@ The block is placed at 0x07_0000 in the AXI4-Lite address space. Every
 register is 32 bits wide, and an offset not listed returns an error. The
 registers are listed below.
 
-=============== ============================ ====== ========== =================================================
+=============== ============================= ====== ========== =================================================
 Offset          Name                         Access Reset      Description
 =============== ============================= ====== ========== =================================================
 0x000           ``MIN_INTERVAL``              RO     0x3E8      Minimum gate entry interval in ns
