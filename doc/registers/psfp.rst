@@ -328,7 +328,7 @@ register is 32 bits wide, and an offset not listed returns an error. The
 registers are listed below.
 
 =============== ============================= ====== ========== =================================================
-Offset          Name                         Access Reset      Description
+Offset          Name                          Access Reset      Description
 =============== ============================= ====== ========== =================================================
 0x000           ``MIN_INTERVAL``              RO     0x3E8      Minimum gate entry interval in ns
 0x004           ``POOL_SIZE``                 RO     0x400      Gate list pool entries
