@@ -21,8 +21,9 @@ sdefs = $(foreach d,$(DEFINES_$(1)),-D$(d))
 RTL_F      := rtl/arn_switch.f
 CHECKERS_F := rtl/arn_checkers.f
 
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal \
-                 --x-initial unique --x-assign unique -j 2
+VERILATOR_RUN := verilator --binary --timing --assert -Wno-fatal \
+                 --x-initial unique --x-assign unique
+VERILATOR_SIM := $(VERILATOR_RUN) -j 2
 
 # Most unit runs take seconds while their models take minutes to compile, so
 # unit models are compiled without C++ optimization. The units listed in
@@ -48,9 +49,6 @@ UNIT_CASES := $(foreach u,$(UNIT_SPLIT),$(addprefix unit-$(u).,$(call unit_cases
 
 .PHONY: all ci lint elab test unit top model mutants clean summary synth synth-small
 all: ci
-
-ci: long-first lint test elab mutants
-	@scripts/summary.sh
 
 summary:
 	@scripts/summary.sh
@@ -116,12 +114,19 @@ TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$
 top: $(addprefix top-,$(TOP_TESTS))
 
 # The register table is taken from the C header, so the header is checked
-# against the RTL.
+# against the RTL. Verilator compiles a model's C++ in as many files as it
+# has jobs (TOP_JOBS), so the build can use no more cores than that. CI gives
+# the twelve-port and default models, which head the two longest chains, more
+# jobs than a hand run takes on a shared machine. On this machine at a load of
+# about 20, make top-build-large took 1,147 s with two jobs and 744 s with six
+# (1,378 and 1,289 CPU seconds with the stream_fill run that followed).
+TOP_JOBS ?= 2
+
 top-build-%:
 	@mkdir -p build/top/$*/regs
 	@$(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
 	  --header include/arn_regs.h --out build/top/$*/regs && \
-	  $(VERILATOR_SIM) --top-module arn_tb_top $(call vdefs,$*) \
+	  $(VERILATOR_RUN) -j $(TOP_JOBS) --top-module arn_tb_top $(call vdefs,$*) \
 	  dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
 	  +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"
 
@@ -195,11 +200,11 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 # -----------------------------------------------------------------------------
 # Start order
 # -----------------------------------------------------------------------------
-# make starts jobs in the order of its goals, so CI names long-first ahead of
-# the others and the longest chains start at once. Names that are no longer
-# targets drop out. The units are ordered by the wall time of one build and
-# run (make unit-NAME on this machine at a load of about 12): fwd 64 s and
-# 36 s, sched 43 s and 22 s, bm 55 s and 9 s.
+# make starts jobs in the order of its goals, so a hand run can name
+# long-first ahead of the others to start the longest chains at once. Names
+# that are no longer targets drop out. The units are ordered by the wall time
+# of one build and run (make unit-NAME on this machine at a load of about 12):
+# fwd 64 s and 36 s, sched 43 s and 22 s, bm 55 s and 9 s.
 LONG_UNITS  := fwd_s4096 fwd sched bm
 unit_rows    = $(shell awk -F'\t' '!/^\#/ && NF {u = $$7; sub(/^unit-/, "", u); sub(/\..*/, "", u); \
                  if (u == "$(1)") print "mutant-" $$1}' dv/mutants.tsv 2>/dev/null)
@@ -212,6 +217,39 @@ CHECK_TARGETS := $(addprefix top-build-,$(BUILDS)) $(addprefix top-,$(TOP_TESTS)
 
 .PHONY: long-first
 long-first: $(filter $(CHECK_TARGETS),$(LONG_FIRST))
+
+# -----------------------------------------------------------------------------
+# CI: one make per part, all on one job server
+# -----------------------------------------------------------------------------
+# Within one make, a target whose prerequisites have just finished is started
+# only after every other target that was ready in the same pass has started.
+# In a single make, the twelve-port tests therefore waited for their model
+# until the last mutant row was under way. CI runs each top-level build with
+# its own tests, the units with lint and elaboration, and the mutant rows as
+# separate makes that share the job slots, and each make names its longest
+# checks first. The mutant rows run at a lower priority, so the top-level
+# chains, which are the longest, take the cores they need first.
+CI_PARTS         := top-large top-default units mutants top-small
+CI_LONG_TOP      := top-large.stream_fill top-default.mm_verify
+ci_top            = $(filter top-$(1).%,$(CI_LONG_TOP)) \
+                    $(filter-out $(CI_LONG_TOP),$(addprefix top-,$(filter $(1).%,$(TOP_TESTS))))
+CI_GOALS_top-large   = $(call ci_top,large)
+CI_GOALS_top-default = $(call ci_top,default)
+CI_GOALS_top-small   = $(call ci_top,small)
+CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) lint unit elab
+CI_GOALS_mutants     = $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) mutants
+CI_NICE_mutants      := nice -n 10
+CI_VARS_top-large    := TOP_JOBS=6
+CI_VARS_top-default  := TOP_JOBS=4
+
+.PHONY: checks $(addprefix ci-,$(CI_PARTS))
+ci: checks
+	@scripts/summary.sh
+
+checks: $(addprefix ci-,$(CI_PARTS))
+
+$(addprefix ci-,$(CI_PARTS)): ci-%:
+	+@$(CI_NICE_$*) $(MAKE) --no-print-directory $(CI_VARS_$*) $(CI_GOALS_$*)
 
 clean:
 	rm -rf build

@@ -10,6 +10,8 @@ draw UNIT COUNT   draws COUNT lines with shuf from the unit's RTL and adds rows;
 run [ID...]       applies each row, or the named rows, to its own copy and runs
                   the row's test
 check             checks the table and the waivers
+relocate          moves each row to the line where its text now stands
+prove ID MODULE   proves a surviving row equivalent with Yosys, on MODULE alone
 
 A row's test is a unit test (unit-NAME) or one case of a unit with a cases
 file (unit-NAME.CASE). A unit test with cases survives only if every case
@@ -30,6 +32,7 @@ TABLE = "dv/mutants.tsv"
 # has run one bm row for 20 minutes, so the bound sits well above that.
 TIMEOUT = 3600
 EQUIVALENT = "dv/mutants_equivalent.tsv"
+KNOWN = "doc/known_issues.rst"
 HEADER = (
     "# Deliberate test bugs. Each row is one fault applied to a copy of the\n"
     "# tree and run against its test; it never enters the product.\n"
@@ -184,17 +187,8 @@ def run_one(row):
             shutil.copytree(source, os.path.join(work, item))
         elif os.path.exists(source):
             shutil.copy(source, os.path.join(work, item))
-    target = os.path.join(work, path)
-    text = open(target).read().split("\n")
-    index = int(number) - 1
-    if index >= len(text) or old not in text[index]:
-        # the line moved: take it where the same text stands exactly once
-        matches = [i for i, line in enumerate(text) if old in line]
-        if len(matches) != 1:
-            return ident, "fail", f"{path}:{number} no longer holds the drawn text"
-        index = matches[0]
-    text[index] = text[index].replace(old, new, 1)
-    open(target, "w").write("\n".join(text))
+    if not apply_row(row, work):
+        return ident, "fail", f"{path}:{number} no longer holds the drawn text"
     try:
         subprocess.run(["make", "-s", test], cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
@@ -204,6 +198,117 @@ def run_one(row):
         return verdict_of(ident, work, test)
     finally:
         prune(work)
+
+
+def locate(row, root="."):
+    """Index of the row's line in its file under root, or None."""
+    path, number, old = row[1], int(row[2]), row[4]
+    target = os.path.join(root, path)
+    if not os.path.exists(target):
+        return None
+    text = open(target).read().split("\n")
+    if number - 1 < len(text) and old in text[number - 1]:
+        return number - 1
+    # the line moved: take it where the same text stands exactly once
+    matches = [i for i, line in enumerate(text) if old in line]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply_row(row, work):
+    index = locate(row, work)
+    if index is None:
+        return False
+    target = os.path.join(work, row[1])
+    text = open(target).read().split("\n")
+    text[index] = text[index].replace(row[4], row[5], 1)
+    open(target, "w").write("\n".join(text))
+    return True
+
+
+# Equivalence of a surviving row with Yosys: both sides are read with slang
+# and flattened, and every signal of the committed module is matched by name
+# in the mutated one. A signal whose width the row changed is matched on its
+# common low bits with --match NAME:BITS. Identical logic, memories included,
+# is merged first, so the solver sees only what the row changed. A memory of
+# the mutated side that is not merged fails the proof. The merged memories
+# are then cut, so both sides read the same free values, which keeps large
+# RAMs out of the solver. The asynchronous resets are modelled as
+# synchronous on both sides, as the SAT solver needs.
+EQUIV_READ = """read_slang --top {top}{defines} -F {root}/rtl/arn_switch.f
+hierarchy -top {top}
+proc
+flatten
+memory -nomap
+opt_clean
+rename {top} {side}
+design -stash {side}
+"""
+EQUIV_PROVE = """design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+opt_clean
+equiv_make gold gate equiv
+hierarchy -top equiv
+cd equiv
+{match}equiv_struct -icells
+select -assert-none t:$mem_v2 n:*_gate %i
+equiv_simple
+delete t:$mem_v2
+equiv_induct
+equiv_status -assert
+"""
+
+
+def prove(ident, top, timeout, defines, match):
+    rows = [r for r in read_table() if r[0] == ident]
+    if not rows:
+        sys.exit(f"no row {ident}")
+    work = os.path.join("build", "equiv", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    if not apply_row(rows[0], work):
+        sys.exit(f"{ident}: {rows[0][1]}:{rows[0][2]} no longer holds the drawn text")
+    script = os.path.join(work, "equiv.ys")
+    flags = "".join(f" -D{define}" for define in defines)
+    with open(script, "w") as out:
+        out.write(EQUIV_READ.format(top=top, root=".", side="gold", defines=flags))
+        out.write(EQUIV_READ.format(top=top, root=work, side="gate", defines=flags))
+        bits = [item.split(":") for item in match]
+        out.write(EQUIV_PROVE.format(match="".join(
+            f"equiv_add {name}_gold[{int(width) - 1}:0] {name}_gate[{int(width) - 1}:0]\n"
+            for name, width in bits)))
+    log = os.path.join(work, "equiv.log")
+    start = time.time()
+    try:
+        done = subprocess.run(["yosys", "-q", "-l", log, script], capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired:
+        print(f"{ident} undecided: no result within {timeout} s")
+        return 1
+    status = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", open(log).read())
+    if done.returncode != 0 or not status or status[-1][1] != "0":
+        print(f"{ident} not proved equivalent ({top}, see {log})")
+        return 1
+    print(f"{ident} proved equivalent: {top}, {status[-1][0]} signal bits, {time.time() - start:.0f} s")
+    return 0
+
+
+def relocate():
+    """Move every row to the line where its text now stands."""
+    lines = open(TABLE).read().split("\n")
+    for number, line in enumerate(lines):
+        if line.startswith("#") or not line.strip():
+            continue
+        row = line.split("\t")
+        index = locate(row)
+        if index is None:
+            print(f"{row[0]}: {row[1]}:{row[2]} no longer holds the drawn text once")
+        elif index + 1 != int(row[2]):
+            print(f"{row[0]}: {row[1]} line {row[2]} -> {index + 1}")
+            row[2] = str(index + 1)
+            lines[number] = "\t".join(row)
+    open(TABLE, "w").write("\n".join(lines))
 
 
 def timed_run(row):
@@ -291,6 +396,7 @@ def run(idents, jobs):
     rows = read_table()
     os.makedirs("build/results", exist_ok=True)
     equivalent, _ = read_equivalent()
+    known = open(KNOWN).read() if os.path.exists(KNOWN) else ""
     if idents:
         unknown = set(idents) - {r[0] for r in rows}
         for ident in sorted(unknown):
@@ -301,10 +407,14 @@ def run(idents, jobs):
         for ident, verdict, note, start, end in pool.map(timed_run, rows):
             if note == "survived" and ident in equivalent:
                 status, reason = equivalent[ident]
-                verdict, note = "known", f"survived, {'proved equivalent with eqy' if status == 'eqy' else 'waived'}: {reason}"
+                how = {"eqy": "proved equivalent with eqy", "yosys": "proved equivalent with Yosys"}
+                verdict, note = "known", f"survived, {how.get(status, 'waived')}: {reason}"
             elif ident in equivalent:
                 note += ", listed as equivalent but killed: remove it from the list"
                 verdict = "fail"
+            # a failing row that the known-issues list names is recorded as known, as check.sh does
+            if verdict == "fail" and f"``mutant-{ident}``" in known:
+                verdict, note = "known", note + ", listed in the known-issues list"
             for stale in ("pass", "fail", "known"):
                 path = f"build/results/mutant-{ident}.{stale}"
                 if os.path.exists(path):
@@ -328,11 +438,24 @@ def main():
     run_parser.add_argument("idents", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     sub.add_parser("check")
+    sub.add_parser("relocate")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("ident")
+    prove_parser.add_argument("top", help="module that holds the row, proved alone")
+    prove_parser.add_argument("--timeout", type=int, default=TIMEOUT)
+    prove_parser.add_argument("--define", nargs="*", default=[],
+                              help="build defines, as NAME=VALUE")
+    prove_parser.add_argument("--match", nargs="*", default=[],
+                              help="signals whose width the row changed, as NAME:BITS")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.since, args.only)
     elif args.command == "check":
         check()
+    elif args.command == "relocate":
+        relocate()
+    elif args.command == "prove":
+        return prove(args.ident, args.top, args.timeout, args.define, args.match)
     else:
         run(args.idents, args.jobs)
 
