@@ -1837,6 +1837,66 @@ module tb_sched;
     gates_off();
   endtask
 
+  // A list that runs across a whole second S of the PTP time. List 0 starts
+  // 6,877 ns before S, so its cycle starts and entry times carry into the
+  // seconds, and classes 2 and 3 open 48 ns after S, while their opening
+  // lead counts down across S. List 1 has its base one second back and is
+  // committed 2.5 us before S, so its change time is found 2.5 us after S.
+  task automatic case_gate_second_boundary();
+    longint      second = 64'd3_000_000_000;
+    longint      change;
+    logic [31:0] errors;
+    logic        e;
+    int          transitions_before;
+    int          checks_before;
+    restart();
+    step_time(second - 16000);
+    idle(4);
+    gates_on();
+    gate_stats_clear();
+
+    // cycle starts S - 1,677 and S + 923, entries at S + 48 and S + 548
+    gm_list[0].delete();
+    gm_list[0].push_back('{gates: 'h0F, op: 0, interval: 600});
+    gm_list[0].push_back('{gates: 'hF0, op: 0, interval: 1125});
+    gm_list[0].push_back('{gates: 'h3C, op: 0, interval: 500});
+    gm_list[0].push_back('{gates: 'hC3, op: 0, interval: 375});
+    gm_cycle[0] = 2600;
+    gm_ext[0]   = 0;
+    gm_base[0]  = second - 6877;
+    commit_list(0, change);
+    if (change != gm_base[0]) fail("second boundary: change time is not the base time");
+    reg_access(1'b0, REG_CHANGE_ERRORS, '0, errors, e);
+
+    // change found from a base time one second back
+    random_list(1, 5, 400, 900);
+    gm_list[1][4].interval += 5000 - gm_cycle[1];
+    gm_cycle[1] = 5000;
+    gm_base[1]  = second - 64'd1_000_000_000 + 2500;
+    write_list(1);
+    while (now_int() < second - 3000) idle(1);
+    transitions_before = gm_transitions;
+    checks_before      = gm_open_checks;
+    while (now_int() < second - 2500) idle(1);
+    commit_written(1, change);
+    if (change != second + 2500) fail($sformatf("second boundary: change time %0d, expected %0d", change, second + 2500));
+    reg_read_expect(REG_CHANGE_ERRORS, errors + 1);
+
+    // classes 2 and 3 shown open from S + 32 ns
+    while (now_int() < second + 60) idle(1);
+    if (!gm_open_known[2] || gm_open_at[2] != second + 48 || !dut.gate_open[2] || !dut.gate_open[3]) begin
+      fail("second boundary: opening after the second not shown");
+    end
+    while (now_int() < second + 3000) idle(10);
+    if (gm_transitions - transitions_before < 5) fail("second boundary: too few transitions across the second");
+    if (gm_open_checks - checks_before < 100) fail("second boundary: too few open times across the second");
+    while (now_int() < change + 3 * gm_cycle[1]) idle(10);
+    if (gm.pending || gm.oper != 1) fail("second boundary: change after the second not applied");
+    reg_read_expect(REG_OPER_CYCLE, 32'(gm_cycle[1]));
+    gate_stats_show("gate second boundary");
+    gates_off();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Close time of every pick, from the model
   // ---------------------------------------------------------------------------
@@ -2695,6 +2755,7 @@ module tb_sched;
     case_gate_zero_intervals();
     case_gate_late_change();
     case_gate_replace_edge();
+    case_gate_second_boundary();
     case_hold();
     case_hold_short_window();
     case_express_over_preemptable();
