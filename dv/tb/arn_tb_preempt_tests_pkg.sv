@@ -795,7 +795,7 @@ package arn_tb_preempt_tests_pkg;
         pins.hold_until_ns.delete();
         pins.hold_entry_ns.delete();
         pins.least_hold_ns = 1.0e18;
-        pins.add_hold_periods(list, list_start_ns, CYCLES + 12, advance_ns, MIN_LATENCY_NS);
+        pins.add_hold_periods(list, list_start_ns, CYCLES + 12, advance_ns, min_latency_ns);
 
         for (int cycle = 1; cycle < CYCLES; cycle++) begin
           real cycle_ns = real'(list_start_ns + cycle * CYCLE_NS);
