@@ -60,8 +60,44 @@ package arn_ref_latency_pkg;
                       wire_bytes(higher_sdu) * byte_ns);
     endfunction
 
-    function real credit_bound(real hi_credit, real burst, real slope);
-      return residence_ns + (hi_credit + 8.0 * burst) / slope;
+    // Service time X of a credit-based class once the interference has passed
+    function real credit_service_ns(real hi_credit, real burst, real slope);
+      return (hi_credit + 8.0 * burst) / slope;
+    endfunction
+
+    // A closed time G of the class's own gate as the selection sees it. It
+    // begins once the largest frame of the class no longer fits and ends
+    // when the opening is shown. The 11 ns are the 3-ns bound on the core
+    // period in the open time and the 8 ns by which an opening can be late.
+    function real stretched_closed_ns(real closed_ns, real largest_sdu);
+      return closed_ns + window_loss_ns() + (wire_bytes(largest_sdu) + guard_band) * byte_ns + 11.0;
+    endfunction
+
+    // Open time left between two stretched closed times, which must be
+    // positive
+    function real usable_open_ns(real closed_ns, real open_ns, real largest_sdu);
+      return open_ns - (stretched_closed_ns(closed_ns, largest_sdu) - closed_ns);
+    endfunction
+
+    // Closed times that the service of a frame meets, none with the gate
+    // open throughout
+    function int closed_times_met(real hi_credit, real burst, real slope, real closed_ns,
+                                  real open_ns, real largest_sdu);
+      if (closed_ns <= 0.0) return 0;
+      return 1 + int'($floor(credit_service_ns(hi_credit, burst, slope) /
+                             usable_open_ns(closed_ns, open_ns, largest_sdu)));
+    endfunction
+
+    // closed_ns is the longest time the class's gate is closed in the list
+    // and open_ns the shortest time it is open
+    function real credit_bound(real hi_credit, real burst, real slope, real closed_ns = 0.0,
+                               real open_ns = 0.0, real largest_sdu = 0.0);
+      real service;
+      int  met;
+      service = credit_service_ns(hi_credit, burst, slope);
+      met     = closed_times_met(hi_credit, burst, slope, closed_ns, open_ns, largest_sdu);
+      if (met == 0) return residence_ns + service;
+      return residence_ns + service + real'(met) * stretched_closed_ns(closed_ns, largest_sdu);
     endfunction
 
     // Scheduled class: window W in a cycle C, frame of head length L with
