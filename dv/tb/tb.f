@@ -10,6 +10,6 @@ dv/tb/arn_tb_bfm_pkg.sv
 dv/tb/arn_tb_env_pkg.sv
 dv/tb/arn_tb_tests_pkg.sv
 dv/tb/arn_tb_stream_tests_pkg.sv
-dv/tb/arn_tb_isolation_pkg.sv
 dv/tb/arn_tb_gate_tests_pkg.sv
+dv/tb/arn_tb_isolation_pkg.sv
 dv/tb/arn_tb_top.sv
