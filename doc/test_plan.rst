@@ -284,12 +284,26 @@ regs_header         Every register of the C header with an offset and a reset   
                     built against the header writes the table.
 isolation           A flood at line rate (64-byte, then 64 to 9,216 bytes) and a Metered and reserved stream sharing one egress
                     stream at ten times its meter beside credit-based classes 5  queue (DR-2). Scheduled class with its own
-                    and 6 and a scheduled class 4 with its own gate window. Every window.
-                    reserved frame within its Egress Scheduler section 11 bound,
-                    zero loss, metered colours against a window model,
-                    ``QUEUE_DROP`` equal to the lost copies. Worst latency of
-                    each stream printed with its bound.
-isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood.
+                    and 6 and a scheduled class 4 with its own gate window, then window. Closed gates of the credit-based
+                    a strict class 7 stream beside the mixed flood with the      classes. Highest strict class (section 11.2)
+                    gates open. Every reserved frame within its Egress           with the gate list stopped.
+                    Scheduler section 11 bound, zero loss, metered colours
+                    against a window model, ``QUEUE_DROP`` equal to the lost
+                    copies. No byte at the pins where the list keeps its class
+                    closed for longer than ``LATENCY_SPREAD``. Worst latency
+                    and slack of each stream printed with its bound. The
+                    plusarg ``+isolation_bound_less_ns=N`` lowers every bound
+                    by N ns, and is set by no listed run.
+isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood. The
+                                                                                 148-byte interference of section 11.1.
+shaper_shares       Strict class 7, credit-based class 5 (hiCredit 20,000 bits,  Order of transmissions from the credit and
+                    loCredit 8,000 bits) and DWRR classes 2 and 1 (3,000 and     deficit rules, ``WIRE_OVERHEAD`` of 40 bytes.
+                    1,000 bytes) queued behind a closed ``ADMIN_GATE`` and       Credit held while the gate is closed.
+                    released together. The class of every frame at the pins in
+                    the order of a cycle-by-cycle shaper model, frame starts
+                    within ``LATENCY_SPREAD`` of the model's pick times, and
+                    every credit read within hiCredit, loCredit and the model's
+                    credit over the read's time range.
 psfp_meters         Meter colours, maximum SDU with and without blocking, gate   Blocked state latched and cleared. Small and
                     states with IPV and GateClosedDueToInvalidRx, a commit under large builds as well.
                     traffic, and the per-stream counters against the model.
@@ -395,7 +409,9 @@ the reset timeout                                                    deadline.
 A preemption request on the last    mm_cut_edge                      Placed from Port MAC section 3.5.4.
 byte at which a fragment may be cut
 Backward time step in a schedule    gate_step_pins, psfp_gate_step   Egress gates and stream gates.
-Isolation of reserved streams       isolation                        Egress Scheduler section 11 bounds.
+Isolation of reserved streams       isolation, isolation_preempt     Egress Scheduler section 11 bounds.
+Shares of strict, credit-based and  shaper_shares, gate_shaper       Order of picks from Egress Scheduler
+DWRR classes                                                         section 4.
 =================================== ================================ ==========================================
 
 4 Measurements
