@@ -854,15 +854,14 @@ package arn_tb_isolation_pkg;
   // Every frame waits behind a closed ADMIN_GATE until all are queued, so the
   // order of transmissions follows from the rules of selection alone. Class 7
   // is strict, class 5 credit-based and classes 2 and 1 share by DWRR. The
-  // idle slope keeps every tested credit at least 30 cycles of slope from 0,
-  // so pipeline offsets of a few cycles cannot change a decision.
+  // queues are released twice, with two settings of idle slope and loCredit.
+  // Each idle slope keeps every tested credit at least 30 cycles of slope
+  // from 0, so pipeline offsets of a few cycles cannot change a decision.
   class arn_test_shaper_shares extends arn_tb_gate_tests_pkg::arn_test_gate_guard_swap;
     localparam int     FRAME_SIZE     = 1000;
     localparam int     HEAD_LENGTH    = FRAME_SIZE - 4;
     localparam int     WIRE_OVERHEAD  = 40;
-    localparam longint IDLE_SLOPE     = 546_000;
     localparam longint HI_CREDIT      = 20_000;
-    localparam longint LO_CREDIT      = 8_000;
     localparam int     QUANTUM_UPPER  = 3_000;
     localparam int     QUANTUM_LOWER  = 1_000;
     localparam real    LEAST_MARGIN   = 30.0;
@@ -875,8 +874,11 @@ package arn_tb_isolation_pkg;
     localparam real    PICK_LATEST_NS   = 144.0;
 
     int          classes[4]  = '{7, 5, 2, 1};
-    int          counts[4]   = '{12, 100, 128, 44};
+    int          counts[4];
     int          ingress[4];
+    string       label;
+    longint      idle_slope;
+    longint      lo_credit;
     longint      read_before_ps[$];
     longint      read_after_ps[$];
     int          read_value[$];
@@ -895,9 +897,9 @@ package arn_tb_isolation_pkg;
       model.mode[5]           = arn_ref_shaper_sequence::CREDIT;
       model.mode[2]           = arn_ref_shaper_sequence::BEST_EFFORT;
       model.mode[1]           = arn_ref_shaper_sequence::BEST_EFFORT;
-      model.idle_slope[5]     = IDLE_SLOPE;
+      model.idle_slope[5]     = idle_slope;
       model.hi_credit[5]      = HI_CREDIT;
-      model.lo_credit[5]      = LO_CREDIT;
+      model.lo_credit[5]      = lo_credit;
       model.quantum[2]        = QUANTUM_UPPER;
       model.quantum[1]        = QUANTUM_LOWER;
       model.traced_class      = 5;
@@ -922,7 +924,8 @@ package arn_tb_isolation_pkg;
       end
     endtask
 
-    virtual task run();
+    // One release of every queue
+    task release_queues();
       arn_ref_shaper_sequence model;
       arn_ref_shaper_sequence alternative;
       logic [31:0]            value;
@@ -939,27 +942,12 @@ package arn_tb_isolation_pkg;
       real                    duration_ns;
       real                    model_ns;
 
-      port = $urandom_range(0, NUM_PORTS - 1);
-      foreach (ingress[i]) ingress[i] = (port + 1 + i) % NUM_PORTS;
-      block = SCH_BASE + PORT_STRIDE * 24'(port);
-      env.wait_cycles(100);
-      learn_stations();
-      pins = new(env, port, scoreboard);
-      foreach (ingress[i]) begin
-        env.settings.set_port(ingress[i], 1, classes[i], 1);
-        pins.class_of_ingress[ingress[i]] = classes[i];
-      end
-      env.monitors[port].listener = pins;
-
-      // Shapers of the port, every gate closed
-      write_sch(SCH_CLASS_MODE, (32'd1 << 10) | (32'd2 << 4) | (32'd2 << 2));
-      write_sch(SCH_IDLE_SLOPE + 24'(4 * 5), 32'(IDLE_SLOPE));
-      write_sch(SCH_HI_CREDIT + 24'(4 * 5), 32'(HI_CREDIT));
-      write_sch(SCH_LO_CREDIT + 24'(4 * 5), 32'(LO_CREDIT));
-      write_sch(SCH_QUANTUM + 24'(4 * 2), QUANTUM_UPPER);
-      write_sch(SCH_QUANTUM + 24'(4 * 1), QUANTUM_LOWER);
-      write_sch(SCH_WIRE_OVERHEAD, WIRE_OVERHEAD);
+      write_sch(SCH_IDLE_SLOPE + 24'(4 * 5), 32'(idle_slope));
+      write_sch(SCH_LO_CREDIT + 24'(4 * 5), 32'(lo_credit));
       write_sch(SCH_ADMIN_GATE, 0);
+      read_before_ps.delete();
+      read_after_ps.delete();
+      read_value.delete();
 
       // All frames queued
       total = 0;
@@ -1073,11 +1061,11 @@ package arn_tb_isolation_pkg;
         measured  = bits / (duration_ns * 10.0);
         expected  = bits / (model_ns * 10.0);
         tolerance = expected * SPREAD_NS / model_ns;
-        $display("FIGURE shaper_shares class %0d share %0.5f of the line over %0.1f us, model %0.5f, tolerance %0.5f from the %0.0f-ns spread (make top-default.shaper_shares)",
-                 classes[i], measured, duration_ns / 1000.0, expected, tolerance, SPREAD_NS);
+        $display("FIGURE shaper_shares %s, class %0d share %0.5f of the line over %0.1f us, model %0.5f, tolerance %0.5f from the %0.0f-ns spread (make top-default.shaper_shares)",
+                 label, classes[i], measured, duration_ns / 1000.0, expected, tolerance, SPREAD_NS);
         check(measured >= expected - tolerance && measured <= expected + tolerance,
-              $sformatf("class %0d share %0.5f outside %0.5f to %0.5f", classes[i], measured,
-                        expected - tolerance, expected + tolerance));
+              $sformatf("%s, class %0d share %0.5f outside %0.5f to %0.5f", label, classes[i],
+                        measured, expected - tolerance, expected + tolerance));
       end
 
       // Credit read back against the model, hiCredit and loCredit. A read
@@ -1097,22 +1085,58 @@ package arn_tb_isolation_pkg;
         if (last_cycle >= model.credit_trace.size()) continue;
         model.credit_range(first_cycle, last_cycle, least, most);
         if (read_value[k] == int'(HI_CREDIT)) at_hi++;
-        if (read_value[k] > int'(HI_CREDIT) || read_value[k] < -int'(LO_CREDIT) ||
+        if (read_value[k] > int'(HI_CREDIT) || read_value[k] < -int'(lo_credit) ||
             read_value[k] < least - 1 || read_value[k] > most + 1) begin
           credit_errors++;
           if (credit_errors <= 10) begin
-            env.error($sformatf("class 5 credit read %0d at %0t, model %0d to %0d, hiCredit %0d, loCredit %0d",
-                                read_value[k], read_before_ps[k], least, most, HI_CREDIT, LO_CREDIT));
+            env.error($sformatf("%s, class 5 credit read %0d at %0t, model %0d to %0d, hiCredit %0d, loCredit %0d",
+                                label, read_value[k], read_before_ps[k], least, most, HI_CREDIT,
+                                lo_credit));
           end
         end
       end
       check(at_hi > 0, "the class 5 credit was never read at hiCredit");
 
-      $display("FIGURE shaper_shares %0d frames in the model's order (first DWRR class %0d, least credit margin %0.1f cycles), first mismatch %0d, starts within %0.1f ns of the model over %0d frames, %0d credit reads (%0d at hiCredit, %0d outside the model) (make top-default.shaper_shares)",
-               pins.log_class.size(), first_best_effort, model.least_margin, mismatch,
+      $display("FIGURE shaper_shares %s, %0d frames in the model's order (first DWRR class %0d, least credit margin %0.1f cycles), first mismatch %0d, starts within %0.1f ns of the model over %0d frames, %0d credit reads (%0d at hiCredit, %0d outside the model) (make top-default.shaper_shares)",
+               label, pins.log_class.size(), first_best_effort, model.least_margin, mismatch,
                real'(offset_most_ps - offset_least_ps) / 1000.0, backlog_end + 1, read_value.size(),
                at_hi, credit_errors);
       check(credit_errors == 0, $sformatf("%0d class 5 credit reads outside the model", credit_errors));
+
+    endtask
+
+    virtual task run();
+      port = $urandom_range(0, NUM_PORTS - 1);
+      foreach (ingress[i]) ingress[i] = (port + 1 + i) % NUM_PORTS;
+      block = SCH_BASE + PORT_STRIDE * 24'(port);
+      env.wait_cycles(100);
+      learn_stations();
+      pins = new(env, port, scoreboard);
+      foreach (ingress[i]) begin
+        env.settings.set_port(ingress[i], 1, classes[i], 1);
+        pins.class_of_ingress[ingress[i]] = classes[i];
+      end
+      env.monitors[port].listener = pins;
+
+      // Shapers of the port
+      write_sch(SCH_CLASS_MODE, (32'd1 << 10) | (32'd2 << 4) | (32'd2 << 2));
+      write_sch(SCH_HI_CREDIT + 24'(4 * 5), 32'(HI_CREDIT));
+      write_sch(SCH_QUANTUM + 24'(4 * 2), QUANTUM_UPPER);
+      write_sch(SCH_QUANTUM + 24'(4 * 1), QUANTUM_LOWER);
+      write_sch(SCH_WIRE_OVERHEAD, WIRE_OVERHEAD);
+
+      // loCredit is never reached in the first release. In the second it is
+      // below every charge, so it sets the credit after every class 5 pick.
+      label      = "loCredit 8,000 bits";
+      idle_slope = 546_000;
+      lo_credit  = 8_000;
+      counts     = '{12, 100, 128, 44};
+      release_queues();
+      label      = "loCredit 7,000 bits";
+      idle_slope = 550_000;
+      lo_credit  = 7_000;
+      counts     = '{12, 104, 116, 40};
+      release_queues();
 
       write_sch(SCH_WIRE_OVERHEAD, 24);
       write_sch(SCH_HI_CREDIT + 24'(4 * 5), 32'h7F_FFFF);
