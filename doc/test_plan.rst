@@ -296,13 +296,16 @@ isolation           A flood at line rate (64-byte, then 64 to 9,216 bytes) and a
                     by N ns, and is set by no listed run.
 isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood. The
                                                                                  148-byte interference of section 11.1.
-shaper_shares       Strict class 7, credit-based class 5 (hiCredit 20,000 bits,  Order of transmissions from the credit and
-                    loCredit 8,000 bits) and DWRR classes 2 and 1 (3,000 and     deficit rules, ``WIRE_OVERHEAD`` of 40 bytes.
-                    1,000 bytes) queued behind a closed ``ADMIN_GATE`` and       Credit held while the gate is closed.
-                    released together. The class of every frame at the pins in
-                    the order of a cycle-by-cycle shaper model, frame starts
-                    within ``LATENCY_SPREAD`` of the model's pick times, and
-                    every credit read within hiCredit, loCredit and the model's
+shaper_shares       Strict class 7, credit-based class 5 (hiCredit 20,000 bits)  Order of transmissions from the credit and
+                    and DWRR classes 2 and 1 (3,000 and 1,000 bytes) queued      deficit rules, ``WIRE_OVERHEAD`` of 40 bytes.
+                    behind a closed ``ADMIN_GATE`` and released together, twice: Credit held while the gate is closed. loCredit
+                    with loCredit 8,000 bits, never reached, and with 7,000      setting the credit.
+                    bits, which sets the credit after every class 5 pick. The
+                    class of every frame at the pins in the order of a
+                    cycle-by-cycle shaper model, frame starts within
+                    ``LATENCY_SPREAD`` of the model's start times, shares over
+                    the backlog within what that spread allows, and every
+                    credit read within hiCredit, loCredit and the model's
                     credit over the read's time range.
 psfp_meters         Meter colours, maximum SDU with and without blocking, gate   Blocked state latched and cleared. Small and
                     states with IPV and GateClosedDueToInvalidRx, a commit under large builds as well.
