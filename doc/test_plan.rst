@@ -292,8 +292,10 @@ isolation           A flood at line rate (64-byte, then 64 to 9,216 bytes) and a
                     copies. No byte at the pins where the list keeps its class
                     closed for longer than ``LATENCY_SPREAD``. Worst latency
                     and slack of each stream printed with its bound. The
-                    plusarg ``+isolation_bound_less_ns=N`` lowers every bound
-                    by N ns, and is set by no listed run.
+                    plusargs ``+isolation_bound_less_ns=N`` (every bound N ns
+                    lower) and ``+isolation_closed_more_ns=N`` (every closed
+                    time at the pins N ns longer at each end) show that the
+                    checks can fail, and are set by no listed run.
 isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood. The
                                                                                  148-byte interference of section 11.1.
 shaper_shares       Strict class 7, credit-based class 5 (hiCredit 20,000 bits)  Order of transmissions from the credit and

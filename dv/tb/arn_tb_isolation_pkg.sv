@@ -203,8 +203,10 @@ package arn_tb_isolation_pkg;
     longint           base_ns;
     longint           gates_stopped_ps;
 
-    // Every bound less this many ns, to show that the checks can fail
+    // Every bound less this many ns, and every closed time at the pins this
+    // many ns longer at each end, to show that the checks can fail
     real              bound_less_ns;
+    real              closed_more_ns;
 
     // Frames sent, by stream row and phase
     arn_frame         reserved_frames[int][PHASES][$];
@@ -375,6 +377,8 @@ package arn_tb_isolation_pkg;
             closed_from  = real'(base_ns + n * CYCLE_NS) + terms.spread_ns;
             closed_until = real'(base_ns + n * CYCLE_NS + WINDOW_NS);
           end
+          closed_from  -= closed_more_ns;
+          closed_until += closed_more_ns;
           if (last_ns <= closed_from) begin
             if (closed_from - last_ns < least_close_ns) least_close_ns = closed_from - last_ns;
           end else if (first_ns >= closed_until) begin
@@ -386,8 +390,9 @@ package arn_tb_isolation_pkg;
             crossing++;
             if (crossing <= 10) begin
               env.error($sformatf("class %0d bytes at %0.1f to %0.1f ns cross its closed gate (%0.1f to %0.1f ns) by %0.1f ns",
-                                  tclass, first_ns, last_ns, closed_from - terms.spread_ns,
-                                  closed_until, overlap));
+                                  tclass, first_ns, last_ns,
+                                  closed_from - terms.spread_ns + closed_more_ns,
+                                  closed_until - closed_more_ns, overlap));
             end
           end
         end
@@ -630,6 +635,10 @@ package arn_tb_isolation_pkg;
                     1, preemption, 0};
       if ($value$plusargs("isolation_bound_less_ns=%f", bound_less_ns)) begin
         $display("isolation: every bound reduced by %.1f ns", bound_less_ns);
+      end
+      if ($value$plusargs("isolation_closed_more_ns=%f", closed_more_ns)) begin
+        $display("isolation: every closed time at the pins %.1f ns longer at each end",
+                 closed_more_ns);
       end
 
       // Reserved streams, highest class first. The strict class sends only
