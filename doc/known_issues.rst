@@ -15,14 +15,6 @@ listed in the following table.
 
    * - Test
      - Reason
-   * - ``top-default-isolation_preempt``
-     - The ``isolation`` traffic with a line-rate flood of preemptable
-       64-byte frames on the egress port stops 1.8 us after the flood starts
-       on the scheduler assertion that a preemptable pick finds room in the
-       guard hold FIFO of eight entries. The suspected cause is that
-       ``mac_sch_pmac_busy`` does not fall between back-to-back preemptable
-       frames, so one entry is removed for several frames. Not confirmed in
-       a waveform. No latency is measured with preemption.
    * - ``top-large-port_scaling``
      - No frame of the learning burst is lost and the 69-byte phase passes.
        In the 1,518-byte phase, ports 0 and 7 to 11 carry 89.2 to 91.5% of
@@ -66,25 +58,25 @@ below.
   learn requests lost to a full learn FIFO, ``make
   top-large.port_scaling``). The bound of 0.206 learns a cycle in a
   backlog is derived, not measured.
-* ``isolation`` checks every reserved frame against its bound from the
-  Egress Scheduler document (section 11), with two credit-based classes and
-  a scheduled class with its own gate window (worst 11,162 ns against
-  12,147.5 ns for class 6, ``make top-default.isolation``). The bound of
-  section 11.2 (highest strict class) is not exercised. Section 11.3 has no
-  term for the time the class's own gate is closed, and class 6 stays
-  within it only because its burst term exceeds the 4 us window of the
-  scheduled class. R0 is the 64-byte residence limit, each stream sends 28
-  to 62 frames a phase, the flood is refused within a phase only with
-  ``THRESHOLD_SHIFT`` at -6, and the closed classes are not checked at the
-  pins during the scheduled window. No planted fault has shown that the
-  bound checks can fail.
+* ``isolation`` and ``isolation_preempt`` check every reserved frame
+  against its bound from the Egress Scheduler document (section 11): two
+  credit-based classes with the closed-gate term of section 11.3, a
+  scheduled class with its own gate window and a strict class 7 (section
+  11.2). The worst slacks are 1,212.0 ns for class 7 and 1,269.9 ns for class
+  4 (``make top-default.isolation``). The class 7 stream sends 15 frames and
+  only with the gate list stopped, because section 11.3 gives no bound for a
+  credit-based class below a strict class. R0 is the 64-byte residence
+  limit, and the flood is refused within a phase only with
+  ``THRESHOLD_SHIFT`` at -6.
 * The macro counts of the RAM wrappers (71 macros for the statistics banks
   in the default build, 216 in the twelve-port build) are computed from the
   wrapper's macro table, not from a layout run.
-* The gate transition target is met at the scheduler's gate state
-  (worst 2.111 ns against one core cycle, ``make unit-sched`` and ``make
-  top-default.gate_timing``). At the pins, transitions are checked only
-  through the pin monitors, whose time anchor has a tolerance of 6.6 ns.
+* The gate transition target is met at the scheduler's gate state (worst
+  2.111 ns against one core cycle, ``make unit-sched``, ``make
+  top-default.gate_timing`` and ``make top-default.gate_short_entries``). At
+  the pins the first and last byte of every frame are checked against the
+  schedule with a time line taken from a time base capture, which is checked
+  against its read only to within that read's latency of a few cycles.
 * The close side of every gate still uses ``MIN_LATENCY`` plus
   ``LATENCY_SPREAD`` (144 ns at reset), a pipeline estimate, while the
   longest express latency measured from selection to the pins was 70 ns
@@ -283,42 +275,62 @@ not fixed.
   reorder copies of a class that moves to the other FIFO.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
-* A gate transition is late when the entry before it lasts under 6 cycles
-  (13.3 ns), or when the last two entries of a cycle last under 19 cycles
-  together.
-* A configuration change that becomes pending after its cycle was prepared
-  is applied at the end of that cycle. Until then closes follow the running
-  list, and from three cycles later every close after the swap is clamped
-  to the swap time.
-* A ``CONFIG_CHANGE`` that replaces a pending one is refused with an error
-  from the preparation of the cycle that ends at the pending change, and
-  during a search after a time step. After a replacement by an earlier
-  change, closes already clamped to the replaced change stay until the next
-  cycle is prepared.
-* A class open to the end of a cycle with a change pending for a later
-  cycle shows ConfigChangeTime as its close, which is early when the new
-  list keeps the class open.
-* The guard hold tracks only frames picked while preemption is active, in a
-  FIFO of eight, and the preemptable fit assumes addFragSize 0. A
-  preemptable frame not yet started waits unless its gate stays open for
-  its overhead, the guard band and the hold advance, so a frame picked near
-  a window's end can wait for the next window. The hold can pulse for up to
-  three cycles on stale pipeline data when a frame completes, and the unit
-  case for the not-yet-started frame also passes on the earlier design.
+* An event prepared before a configuration change was planned takes
+  ConfigChangeTime as its close while the change is pending, as does a class
+  open under ``ADMIN_GATE`` while a first list is pending. The close is early
+  when the new list keeps the class open. The clamp takes effect two core
+  cycles after ConfigPending rises.
+* A cycle shorter than 5 core cycles (12 ns), or than its started entries
+  plus 3 core cycles when later entries are skipped, makes transitions late,
+  and so can three events in one core cycle (two entries in a row of under
+  3 ns). These bounds are reasoned. The unit cases cover one-entry cycles of
+  12 and 13 ns, a cycle of 3 and 9 ns and a 20 ns cycle with a skipped entry,
+  not the limits themselves.
+* A ``CONFIG_CHANGE`` that replaces a pending one is refused from the
+  preparation of the cycle that ends at the change (``MIN_LATENCY`` plus
+  256 ns before that cycle's start) and while the list resynchronises. The
+  unit case checks the limit at 20 ns either side, and ``gate_config_change``
+  at 60 ns either side.
+* The list hold looks only at the next event. When ``HOLD_ADVANCE`` is
+  longer than the entry before it, the hold acts in the cycle after that
+  entry takes effect. The list hold does not follow addFragSize, so
+  ``HOLD_ADVANCE`` must grow by 102.4 ns for each addFragSize step
+  (Egress Scheduler, section 7.1).
+* A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
+  event in force and up to three queued events keep the old value.
+* After a port or core reset, a preemptable frame picked before the flush
+  whose first word reaches the transmit FIFO after the joint reset is sent
+  untracked, and the guard hold judges the wrong frame until the preemptable
+  channel is empty.
+* ``mac_sch_preempt_active`` lags the port domain by up to 3 core cycles, so
+  a frame started within that lag of a change is judged in the wrong form
+  for up to 8 cycles.
+* A guard hold raised for the next preemptable frame can cut the frame on the
+  line within its last ``64 x (1 + addFragSize) + 76`` reported bytes. This
+  costs one fragment more and never overruns a gate.
+* A preemptable frame that has not started while preemption is off waits
+  unless its whole frame fits before its gate closes.
+* The scheduler unit test crosses one seconds boundary of the PTP time,
+  forward and at 3 s only, so no gate time sum borrows from the seconds and
+  no carry reaches seconds bits 47 to 32.
 * The open time uses a 3 ns bound on the core period. Rate changes of the
   time base are not tested with the gate engine.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
-* Scheduler synthesis meets the core clock by 59 ps on the path from
-  ``pf_bank_q`` to a list RAM enable.
+* The scheduler grew by about 37,000 cells with the pipelined gate engine
+  and meets the core clock by 6 ps on register paths (``syn/synth.sh -b
+  default arn_egress_scheduler``, before the latency reset values changed).
 
 4.6 Management, statistics and editor
 -------------------------------------
 
-* Mutants M20 and M46 are waived, because eqy did not finish on the whole
-  queue manager and on the gate engine's open-time registers (1,032 of
-  1,033 partitions proved with the sat strategy). The other surviving
-  mutants are proved equivalent.
+* No mutant is waived. M20 and M63 are proved equivalent with Yosys by
+  ``scripts/mutants.py prove``, which takes the matched state of both sides
+  as equal at the start and models the asynchronous resets as synchronous.
+  These proofs are not run again in CI. The check that kills M70 takes its
+  express and preemptable byte counts from the design's own line model. No
+  transmit MAC row was drawn for the progress report, because the only data
+  line drawn there (M74) is refused by slang.
 * An oversize CPU frame is cut and dropped by forwarding, because its
   earlier words are already in the buffer. It is counted once, in
   ``CPU_RX_DROPS``.
@@ -341,9 +353,34 @@ not fixed.
 -------------
 
 * ``gate_timing`` assumes that ``OPER_GATE_STATES`` and ``CURRENT_TIME``
-  are sampled in the same cycle of a register read. The tolerances of
-  ``gate_shaper`` come from frame granularity and are wide (3.1% of the
-  line for DWRR, 1.3% for CBS).
+  are sampled in the same cycle of a register read. ``gate_shaper`` keeps
+  its wide tolerances (3.1% of the line for DWRR, 1.3% for CBS), and its
+  loCredit share measured 0.2040 against a model range of 0.1978 to 0.2000,
+  which is inside that tolerance and not explained. ``shaper_shares`` checks
+  the order exactly, but with 1,000-byte frames and two best-effort classes
+  only, a DWRR pointer at the release taken from the pins (it is not
+  specified), and credit reads compared over about 60 cycles.
+* The gate pin monitors place the XGMII launch edge 3,200 ps before their
+  falling sample edge and ignore the port ppm. Their opening latency check
+  covers only openings that a class has alone, with its frame received at
+  least 1 us before and the line free. Openings made by clearing
+  ``GATE_ENABLED`` are placed up to one write latency early and are not
+  latency-checked. ``gate_dwrr`` and ``gate_shaper`` run with the gates
+  open, so the pins judge nothing there.
+* ``gate_config_change`` closes the traffic classes at every cycle end, so a
+  class open across the end of a cycle cut by a late change is not tested,
+  and it checks only registers after its final time step.
+  ``gate_short_entries`` has no interval of 0 and no cycle under 12 ns.
+* The isolation tests take PTP time at the pins from one read of
+  ``CURRENT_TIME`` with 10.0 to 13.3 ns of tolerance. Their closed-gate check
+  failed with closed times 80 ns longer at each end, but not with 60 ns.
+* The preemption tests place their pin times on a ``CURRENT_TIME`` anchor
+  with 6.6 ns of tolerance, place express bursts from an estimated 200 ns
+  express path, and check cuts against conservative bounds, so a cut one
+  8-byte step late can go unseen. ``preempt_frag_size`` never closes the
+  preemptable gate, so the guard hold with addFragSize above 0 against a
+  close is exercised only in ``unit-sched``. The floods are bounded bursts,
+  and only seed 1 and egress port 5 are run.
 * ``psfp_meter_rates`` knows the meter time of a frame only to within 8
   cycles from the pins (16 in its three-port cases), so its frame sizes are
   chosen so that no colour depends on it. Whether frames of one meter from
