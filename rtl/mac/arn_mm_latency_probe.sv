@@ -4,6 +4,7 @@
 
 module arn_mm_latency_probe
   import arn_pkg::*;
+  import arn_probe_pkg::*;
 #(
   // Port MAC document, section 3.5.4, 64-byte express frame
   parameter realtime REQUEST_MIN = 0ns,
@@ -72,12 +73,6 @@ module arn_mm_latency_probe
     int      tags;
   } arrival_t;
 
-  typedef struct {
-    int  count;
-    real low;
-    real high;
-  } figure_t;
-
   typedef enum logic [3:0] {
     STAGE_RX_WRITE,
     STAGE_RX_FIRST,
@@ -110,18 +105,6 @@ module arn_mm_latency_probe
     "tx_visible",
     "request"
   };
-
-  function automatic void take(ref figure_t figure, input realtime value);
-    real ns;
-    ns = value / 1ns;
-    if (figure.count == 0 || ns < figure.low) begin
-      figure.low = ns;
-    end
-    if (figure.count == 0 || ns > figure.high) begin
-      figure.high = ns;
-    end
-    figure.count++;
-  endfunction
 
   // Addresses, EtherType and the first payload bytes, after any VLAN tag
   // and R-tag, so tag edits and padding leave the key unchanged
