@@ -903,11 +903,11 @@ module tb_sched;
   localparam logic [15:0] REG_ADMIN_ENTRY    = 16'h1000;
   localparam logic [15:0] REG_OPER_ENTRY     = 16'h1800;
 
-  localparam longint MIN_LATENCY = 80;                         // reset values
-  localparam longint SPREAD_NS   = 64;
-  localparam longint OPEN_LEAD   = 16;
+  localparam longint MIN_LATENCY = 56;                         // reset values
+  localparam longint SPREAD_NS   = 195;
+  localparam longint OPEN_LEAD   = 23;
   localparam real    OPEN_SLACK  = 5.0 * (2.0 + real'(INC_FRAC) / 4294967296.0);
-  localparam longint HOLD_ADV    = 180;
+  localparam longint HOLD_ADV    = 140;
   localparam longint MARGIN_NS   = 1024;
   localparam longint CYCLE_BOUND = 3;                          // ns, the period the open time lags
   localparam real    PERIOD_NS   = 2.0 + real'(INC_FRAC) / 4294967296.0;
