@@ -94,6 +94,11 @@ module arn_sch_latency_probe
   figure_t free_times[PATHS];
   int      outside   [PATHS];
   int      reported;
+  bit      trace;
+
+  initial begin
+    trace = $test$plusargs("sch_latency_trace");
+  end
 
   function automatic void judge(path_t path, int port, int tclass, realtime from, realtime value,
                                 bit free);
@@ -109,6 +114,10 @@ module arn_sch_latency_probe
     end
     early = value < low - TOLERANCE;
     late  = free && (value > high + TOLERANCE);
+    if (trace) begin
+      $display("sch_latency trace: port %0d class %0d %s from %0.1f ns took %0.1f ns%s",
+               port, tclass, PATH_NAMES[path], from / 1ns, value / 1ns, free ? ", line free" : "");
+    end
     if (early || late) begin
       outside[path]++;
       if (reported < REPORT_LIMIT) begin
@@ -129,6 +138,7 @@ module arn_sch_latency_probe
     bit      hold_q;
     bit      release_open;
     bit      release_free;
+    bit      release_picked;
     tclass_t release_class;
     realtime release_at;
     bit      on_line;
@@ -171,12 +181,13 @@ module arn_sch_latency_probe
         // A release is judged against the greatest bound when the line was
         // free and the frame behind it had certainly reached the MAC.
         if (hold_q && !sch_mac_hold[p]) begin
-          release_at    = core_edge;
-          release_open  = 1'b1;
-          release_class = (picks[1].size() != 0) ? picks[1][0].tclass : '0;
-          release_free  = !on_line && (core_edge - end_at >= 4 * XGMII_PERIOD)
-                          && (picks[0].size() == 0)
-                          && ((picks[1].size() == 0) || (core_edge - picks[1][0].at > PICK_BOUND));
+          release_at     = core_edge;
+          release_open   = 1'b1;
+          release_class  = (picks[1].size() != 0) ? picks[1][0].tclass : '0;
+          release_picked = picks[1].size() != 0;
+          release_free   = !on_line && (core_edge - end_at >= 4 * XGMII_PERIOD)
+                           && (picks[0].size() == 0)
+                           && (!release_picked || (core_edge - picks[1][0].at > PICK_BOUND));
         end
         hold_q <= sch_mac_hold[p];
       end
@@ -241,9 +252,11 @@ module arn_sch_latency_probe
 
         // the first preemptable mPacket after a release
         preemptable = is_smd_s(code) || is_smd_c(code) || (code == SFD && channel_found && channel);
+        // With no frame picked at the release, a new frame is picked after
+        // it, so only a resume is the release's own.
         if (release_open && preemptable) begin
           judge(is_smd_c(code) ? PATH_RESUME : PATH_START, p, int'(release_class), release_at,
-                first - release_at, release_free);
+                first - release_at, release_free && (is_smd_c(code) || release_picked));
           release_open = 1'b0;
         end else begin
           release_free = 1'b0;
