@@ -392,71 +392,185 @@ covered by the hold of section 7.2.
 6.2 Latency to the pins
 -----------------------
 
-The latency from a pick to the frame's first byte at the pins is not fixed
-(DR-11). It varies with the dequeue arbitration (up to 18 cycles at eight
-ports), the transmit FIFO crossing (one XGMII cycle) and the lane on which
-the MAC starts the frame. A preemptable frame that waits in the MAC at a
-hold is much quicker: it reaches the pins about one synchronizer and one
-XGMII cycle after ``sch_mac_hold`` falls. Both paths start when the
-selection or the guard hold sees a gate open, so the earliest byte and the
-latest byte of a class are placed by separate registers.
+The latency from the selection to a frame's first byte at the pins is not
+fixed (DR-11). A picked frame passes the whole egress pipeline, whose length
+varies with the arbitration of the queue manager and the reader, the frame's
+word count, the edit and the phase of ``xgmii_clk``. A preemptable frame that
+waits in the MAC at a hold is much quicker, because it needs only the hold
+synchronizer once ``sch_mac_hold`` falls. Both paths start when the selection
+or the guard hold sees a gate open, so the earliest and the latest byte of a
+class are placed by separate registers.
 
-* OPEN_LEAD is the shortest time from the cycle in which a gate is shown
-  open (section 5.5) to a byte of the class at the pins, over both paths.
-  An opening is shown no earlier than ``t - OPEN_LEAD``, so no byte crosses
-  an opening.
-* ``MIN_LATENCY + LATENCY_SPREAD`` is the longest time from a pick to the
-  first byte of the frame at the pins. Both are subtracted in ``open(c)``
-  (section 5.7), so the spread is included in every guard band, express and
-  preemptable alike, and no frame overruns a close.
+* OPEN_LEAD is the least time from the cycle in which a gate is shown open
+  (section 5.5) to a byte of the class at the pins, over both paths. An
+  opening is shown no earlier than ``t - OPEN_LEAD``, so no byte crosses an
+  opening.
+* MIN_LATENCY is the least time from the cycle of the comparison of section
+  5.5 to the first byte of a picked frame, so ``E(n)`` is the earliest time at
+  which a frame picked on a state loaded in cycle ``n`` can reach the pins.
+  It must be at least OPEN_LEAD.
+* ``MIN_LATENCY + LATENCY_SPREAD`` is the greatest time from the cycle whose
+  open time the selection uses to the first byte of the picked frame, when
+  the line is free. Both are subtracted in ``open(c)`` (section 5.7), so the
+  spread is included in every guard band, express and preemptable alike, and
+  no frame overruns a close.
 
-MIN_LATENCY must be at least OPEN_LEAD. A window of class ``c`` is usable for
-``MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD`` less than its length. The reset
-values are given in the following table.
+A window of class ``c`` is usable for ``MIN_LATENCY + LATENCY_SPREAD -
+OPEN_LEAD`` less than its length. Every latency is taken to the XGMII edge
+that launches the word holding the first byte, plus 3.2 ns when the frame
+starts in lane 4.
+
+6.2.1 Stages
+^^^^^^^^^^^^
+
+The stages of a pick are given in the following table, for ``TX_THRESHOLD``
+at its reset value of 4 words. Core cycles are 2.222 ns and XGMII cycles
+6.4 ns. The request edge is the core edge at which ``sch_qm_deq_valid``
+rises, two cycles after the start of the cycle in which the selection sees
+the gate and the open time.
+
+========================= ========================== ========================= ======================================
+Stage                     Module                     Ends at                   Cycles
+========================= ========================== ========================= ======================================
+Eligibility               ``arn_sch_select``         ready flag registered     1 core
+Pick                      ``arn_sch_select``         request edge              1 core
+Dequeue grant             ``arn_queue_manager``      ``qm_sch_deq_ready``      0 core, plus the dequeue arbitration
+Descriptor read           ``arn_queue_manager``      ``qm_bm_job_valid``       3 core after the grant
+Job FIFO and first read   ``arn_bm_reader``          read issued               1 core, plus the read arbitration
+Cell read                 ``arn_bm_reader``          ``bm_edit_valid``         2 core, each further word 2 core later
+Editor                    ``arn_egress_editor``      word written into the     3 core, or 4 after an edit that adds a
+                                                     transmit FIFO             word or removes bytes without removing
+                                                                               one
+Start condition           ``arn_mac_tx``,            frame eligible            see below
+                          ``arn_async_fifo``
+Start decision            ``arn_mac_tx``             preamble slice taken      1 XGMII
+Line register             ``arn_mac_tx_line``        first byte launched       1 XGMII
+========================= ========================== ========================= ======================================
+
+A frame becomes eligible in the port domain in one of three ways. A frame of
+four words or more is eligible once its fourth word is counted by the FIFO's
+write pointer, which crosses in two synchronizer stages from the first XGMII
+edge after the write. An express frame of two or three words waits for its
+complete-frame count, which moves one core cycle after the last word is
+written and crosses in three stages. A preemptable frame of two or three
+words is eligible once its last word has crossed in two stages and has been
+moved into the MAC merge queue, one XGMII cycle later.
+
+Without arbitration, word ``i`` of a frame (from 0) is written into the
+transmit FIFO ``9 + 2i`` core cycles after the request edge, and the last
+word one cycle later after the edits named in the table. The
+wait for the first XGMII edge after a write is up to one XGMII cycle, and
+only the phase of ``xgmii_clk`` decides it. The resulting latencies from the
+request edge, with the line free and no arbitration wait, are given in the
+following table.
+
+================================================ ============ ============
+Frame                                            Least        Greatest
+================================================ ============ ============
+Express, two words (up to 64 bytes)              52.3 ns      60.9 ns
+Express, three words                             56.7 ns      65.3 ns
+Express, four words or more                      52.5 ns      61.2 ns
+Preemptable, two words                           50.0 ns      58.7 ns
+Preemptable, three words                         54.5 ns      63.1 ns
+Preemptable, four words or more                  52.5 ns      61.2 ns
+Release of ``sch_mac_hold`` to a start or resume 19.2 ns      25.6 ns
+================================================ ============ ============
+
+Each greatest includes the editor's extra cycle and a full XGMII cycle of
+phase. The release path is timed from the core edge at which
+``sch_mac_hold`` falls. Its two synchronizer stages and the start decision
+take three XGMII edges after it, and the line register one more. Its
+greatest holds when the line has been idle for four XGMII cycles. A start
+in lane 4, which follows a frame end directly, adds 3.2 ns, and the gap
+after a frame adds up to three XGMII cycles. The gap is part of the line
+model's bytes owed. A resumed fragment takes the same path as a start,
+because the queue of a suspended frame is full (Port MAC, section 3.5.4).
+
+6.2.2 Arbitration
+^^^^^^^^^^^^^^^^^
+
+The queue manager grants one dequeue or one enqueue a cycle. Dequeues are
+served round robin over the ``NUM_DEST`` requesters, and an enqueue that has
+lost once wins the next cycle. A request therefore waits at most ``2 x
+NUM_DEST`` cycles.
+
+The reader serves the port channel with the most room first and the lower
+index on a tie. A channel that starts a frame has an empty FIFO and the most
+room. Every other channel that holds a job keeps at least 10 words in its
+FIFO (Buffer Manager, section 5.1) and has less room than the starting
+channel until that channel has had its four reads. Only channels that start
+at the same time therefore compete, and none of them drains before its own
+start. Each of the four reads waits for at most one read of every other
+channel that may take reads, and for one bank conflict. With ``k = min(NUM_CHANNELS,
+2 x FRAME_PORT_LIMIT + 1) - 1`` such channels the four reads take ``4 x (k + 1)``
+cycles against 7 without arbitration.
+
+At twelve ports a frame start on an idle port also waits while
+``FRAME_PORT_LIMIT`` (10) other ports are busy, until one of them has read
+the last cell of its frame. That wait is bounded only by the longest frame,
+at ``(ceil(L / 32) - 10) x 25.6`` ns for frames of ``L`` bytes. A run of
+bank conflicts longer than one cycle a read is not bounded here. The
+arbitration terms are given in the following table.
+
+=================================== =========== ===========
+Term                                8 ports     12 ports
+=================================== =========== ===========
+Dequeue arbitration                 18 cycles   26 cycles
+Reader competitors ``k``            16          20
+Read arbitration                    61 cycles   77 cycles
+Frame start limit                   none        longest frame
+=================================== =========== ===========
+
+6.2.3 Register values
+^^^^^^^^^^^^^^^^^^^^^
+
+The greatest latency adds, to the greatest of section 6.2.1, the two cycles
+from the open time to the request edge, both arbitration terms and 5.6 ns for
+the line model. The line model does not know that a frame starts only in
+lane 0 or lane 4 (up to 4 bytes) or the deficit idle count (up to 3 bytes).
+The reset values are derived in the following table.
 
 =================== ========= ==================================================
-Register            Reset     Basis
+Register            Reset     Derivation
 =================== ========= ==================================================
-OPEN_LEAD           16 ns     Largest crossing of an opening seen at the pins
-                              while gates were shown at ``t - MIN_LATENCY``:
-                              48 ns for a resumed fragment (``make
-                              top-default.gate_hold``) and 17.5 ns for a new
-                              frame (``make top-default.gate_guard_swap``).
-                              The quickest path therefore took 27.6 ns or more
-                              from the cycle in which the gate was shown.
-                              16 ns leaves 11.6 ns for synchronizer phases
-                              that those runs did not meet
-MIN_LATENCY         80 ns     1 gate register, 2 selection, 3 queue manager,
-                              15 reader and editor, 10 transmit MAC cycles,
-                              2 XGMII cycles of crossing
-LATENCY_SPREAD      64 ns     18 cycles of arbitration, 1 XGMII cycle, 4 lane
-                              bytes, 3 bytes of deficit idle count, rounded up
+OPEN_LEAD           23 ns     2 cycles from the shown opening to the fall of
+                              ``sch_mac_hold``, plus 19.2 ns of the release
+                              path, is 23.6 ns
+MIN_LATENCY         56 ns     3 cycles from the comparison to the request edge,
+                              plus 50.0 ns of a two-word preemptable frame, is
+                              56.7 ns
+LATENCY_SPREAD      195 ns    2 cycles, plus 65.3 ns, plus 79 cycles of
+                              arbitration, plus 5.6 ns, is 250.9 ns, less
+                              MIN_LATENCY
 =================== ========= ==================================================
 
-The latencies are measured in any top-level test with the plusarg
-``+sch_latency``, which makes a probe bound into the switch print their least
-and greatest values at the end of the run. A latency is taken from the core
-edge at which the dequeue request rises, or ``sch_mac_hold`` falls, to the
-XGMII edge that launches the frame's first byte. The selection sees an
-opening two cycles (4.4 ns) before either edge. The measured figures are
-given in the following table.
+At reset a window therefore loses 228 ns. A twelve-port build must program
+LATENCY_SPREAD to at least 249 ns plus the frame start limit, which gives
+1,222 ns for frames of up to 1,518 bytes on the other ports. Each word of
+``TX_THRESHOLD`` above 4 adds 2 cycles and one reader round (``k + 1``
+cycles) to the greatest latency. A lower ``TX_THRESHOLD`` makes long frames
+quicker, which changes none of the three registers, because OPEN_LEAD is set
+by the release path.
 
-=============================== ================= ============================
-Path                            Measured          Make target
-=============================== ================= ============================
-Request to first byte, express, 55.3 to 70.0 ns   ``make
-line free                       (72 frames)       top-default.gate_guard_swap``
-Request to first byte, express, 56.5 to 70.0 ns   ``make top-default.gate_hold``
-line free                       (50 frames)
-Release to a preemptable start  21.5 ns or more   ``make top-default.gate_hold``
-                                (42 releases)
-=============================== ================= ============================
+6.2.4 Measurement
+^^^^^^^^^^^^^^^^^
 
-The quickest path from a shown opening to the pins is therefore 25.9 ns,
-above the 16 ns of OPEN_LEAD. The longest express latency from a pick, 70.0
-ns plus one cycle, is well inside the 144 ns of MIN_LATENCY and
-LATENCY_SPREAD. No resumed fragment followed a release directly in these
-runs, so that path is not measured apart from the starts.
+A probe bound into the switch (``arn_sch_latency_probe``) times every frame
+of every top-level test from its request edge to the launch of its first
+byte, and every fall of ``sch_mac_hold`` to the next preemptable start or
+resume. Every time is checked against its least value from section 6.2.1.
+A frame is checked against the greatest latency with both arbitration terms
+when the line was free at its request, no frame started ahead of it and, for
+a preemptable frame, ``sch_mac_hold`` stayed low. A release is checked
+against 25.6 ns when the line had been idle for four XGMII cycles, no
+express frame started first and the preemptable frame had been picked
+longer ago than the greatest latency. The probe allows 0.1 ns for the
+testbench's XGMII clocks, which run up to 10 ppm off nominal. A time outside
+its bounds is printed with its port, class and start time. A run made with
+the plusarg ``+sch_latency`` then fails, and the extremes of every path are
+printed in every run. The measured figures are given in the following table.
+
+MEASURED_TABLE
 
 A pin monitor that checks the gates must find no byte of class ``c`` before
 an opening of its gate in the schedule. It may accept a byte at a time ``t``
@@ -767,6 +881,10 @@ Term              Meaning
 ``S(c)``          IDLE_SLOPE of class ``c`` in bits/ns, which is the register
                   value / 65,536 / 2.2222 at 450 MHz
 ``C``, ``W(c)``   Cycle time and the length of the window of class ``c``
+``G(c)``          Longest time in the gate list for which the gate of class
+                  ``c`` is closed, across the end of the cycle included
+``O(c)``          Shortest time in the gate list for which the gate of class
+                  ``c`` is open
 ================= =============================================================
 
 The largest interfering frame ``I`` is taken over the classes of lower
@@ -813,6 +931,28 @@ HI_CREDIT of the class is at least ``hiCredit(c)`` (the reset value has no
 limit) and the reservation of the class conforms to its idle slope, so that
 its arrivals in any time ``t`` are at most ``B(c) + S(c) x t / 8`` bytes.
 With preemption, ``I`` is 148 bytes as above, so the bound falls with it.
+
+The bound above holds while the gate of the class stays open. While the
+gate is closed the class is not served and its credit is held (section 4.1),
+so its service stops and later resumes where it stopped. For the selection a
+closed time of the gate list begins earlier, once no frame of the class fits
+before the close (section 6.1), and ends later, when the opening is shown
+(section 5.5). It therefore lasts at most
+
+``G'(c) = G(c) + MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD
++ (w(L_max(c)) + GUARD_BAND) x b + 11 ns``,
+
+where 11 ns are the 3 ns of section 5.7 and the 8 ns by which an opening
+can be shown late. The open time left between two such closed times is at
+least ``U(c) = O(c) - (G'(c) - G(c))``, which must be positive. With
+``X = (hiCredit(c) + 8 x B(c)) / S(c)``, the service of the frame meets at
+most ``N = 1 + floor(X / U(c))`` closed times, so
+
+``D <= R0 + X + N x G'(c)``.
+
+With the gate of the class open throughout, ``N x G'(c)`` is 0 and the bound
+is the one given first. Across a change of the gate list, ``G(c)`` is the
+largest and ``O(c)`` the smallest of both lists.
 
 11.4 Scheduled class
 --------------------
