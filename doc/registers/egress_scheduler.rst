@@ -590,14 +590,25 @@ entry less its prefetch, the hold acts as soon as the entry is prefetched.
 The list hold is kept across cycles and list changes, and falls when
 GATE_ENABLED is cleared.
 
-HOLD_ADVANCE is the time from ``sch_mac_hold`` to the last preemptable byte at
-the pins. Its reset value of 180 ns covers the two-stage synchronizer into
-the XGMII domain (19.2 ns at most), up to 123 bytes of a preemptable frame
-before its next permitted cut or its end, with the mCRC (about 102 ns), and
-the four cycles of the guard hold pipeline (8.9 ns). It holds for an
-addFragSize of 0. A larger addFragSize lengthens the shortest fragment to
+HOLD_ADVANCE is the time from the decision to hold to the end of the last
+preemptable byte at the pins. Its reset value of 140 ns is the sum of the
+following times, 139.3 ns in all.
+
+* Four cycles of the guard hold pipeline up to ``sch_mac_hold`` (8.9 ns).
+  The list hold takes two.
+* The wait for the first XGMII edge, the second synchronizer stage and the
+  cut decision at the next edge (19.2 ns at most).
+* Up to 127 bytes from that decision, which are 123 bytes of a preemptable
+  frame before its next permitted cut or its end and the mCRC or FCS. They
+  are 16 slices, and the last leaves the pins two XGMII cycles after its
+  decision in a fragment that started in lane 4 (111.2 ns).
+
+It holds for an addFragSize of 0. A larger addFragSize lengthens the shortest fragment to
 ``64 x (1 + addFragSize) - 4`` bytes, and HOLD_ADVANCE must then grow by
-0.8 ns for every added byte.
+0.8 ns for every added byte. Because the list is evaluated MIN_LATENCY
+ahead of the pins (section 5.5), the list hold rises ``MIN_LATENCY +
+HOLD_ADVANCE`` before the start of its entry, which is MIN_LATENCY more than
+the preemptable bytes need.
 
 7.2 Guard hold
 --------------
