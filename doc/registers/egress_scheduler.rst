@@ -851,10 +851,10 @@ The measured figures are listed in the following table.
 Figure                          Target        Measured (``make unit-sched``)
 =============================== ============= ==================================
 Worst gate transition error     2.222 ns      2.111 ns over 1,099 transitions
-Opening shown after its lead    0 ns or more  4.9 to 7.0 ns over 1,893 openings
-Open times against the schedule exact         129,543 checked, all exact
-Worst list hold edge error      2.222 ns      0.556 ns over 16 edges
-Least guard band slack          0 ns or more  32.7 ns over 110 express frames
+Opening shown after its lead    0 ns or more  4.8 to 6.9 ns over 1,893 openings
+Open times against the schedule exact         129,493 checked, all exact
+Worst list hold edge error      2.222 ns      1.333 ns over 16 edges
+Least guard band slack          0 ns or more  22.0 ns over 108 express frames
 Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 =============================== ============= ==================================
 
