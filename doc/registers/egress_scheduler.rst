@@ -574,7 +574,38 @@ its bounds is printed with its port, class and start time. A run made with
 the plusarg ``+sch_latency`` then fails, and the extremes of every path are
 printed in every run. The measured figures are given in the following table.
 
-MEASURED_TABLE
+Each run was made in the default build with seed 1 and ``+sch_latency``
+added to the simulation arguments of its make target. Every time is taken
+from the request edge or the release, so the bounds checked are 52.2 ns
+(express) and 50.0 ns (preemptable) to 241.0 ns for frames, and 19.2 to
+25.6 ns for releases. No time was outside its bounds.
+
+====================================== ================ ========================= ====================
+Make target                            Path             All                       Line free
+====================================== ================ ========================= ====================
+``make top-default.gate_hold``         express          106, 56.8 to 218.6 ns     52, 56.8 to 70.0 ns
+``make top-default.gate_hold``         preemptable      50, 54.9 to 60.7 ns       50, 54.9 to 60.7 ns
+``make top-default.gate_hold``         release to start 42, 21.7 to 1,889.0 ns    none
+``make top-default.gate_guard_swap``   express          176, 55.1 to 218.6 ns     68, 55.1 to 70.0 ns
+``make top-default.gate_shaper``       express          1,033, 54.8 to 218.6 ns   510, 54.8 to 70.0 ns
+``make top-default.line_rate``         express          1,976, 57.2 to 260.6 ns   32, 57.2 to 115.4 ns
+``make top-default.residence_busy``    express          64, 61.2 to 219.0 ns      8, 61.2 to 73.6 ns
+``make top-default.residence_busy``    preemptable      8, 55.4 to 56.9 ns        8, 55.4 to 56.9 ns
+``make top-default.isolation``         express          15,722, 57.0 to 243.3 ns  112, 57.0 to 96.4 ns
+``make top-default.isolation_preempt`` express          13,963, 57.1 to 249.8 ns  95, 57.1 to 107.5 ns
+``make top-default.isolation_preempt`` preemptable      1,588, 59.7 to 5,662.6 ns 2, 59.7 to 90.8 ns
+``make top-default.isolation_preempt`` release to start 16, 22.5 to 4,540.2 ns    4, 23.9 to 24.7 ns
+====================================== ================ ========================= ====================
+
+The least times lie 2.5 ns (express), 4.9 ns (preemptable) and 2.5 ns
+(release) above the derived least values. Free frames took up to 115.4 ns,
+more than the 65.3 ns without arbitration. In ``gate_hold`` every free frame
+above 65.3 ns was requested within 45 ns of a request on another port, when
+the gates of all eight ports opened together. In one such opening the eight
+ports took 59.3 to 70.0 ns. No resumed fragment followed a
+release directly in these runs, so that path is derived only, and no run
+made every port channel start at once, so the arbitration terms of section
+6.2.2 are not reached.
 
 A pin monitor that checks the gates must find no byte of class ``c`` before
 an opening of its gate in the schedule. It may accept a byte at a time ``t``
