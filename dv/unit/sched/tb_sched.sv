@@ -915,6 +915,7 @@ module tb_sched;
   localparam real    OPEN_SLACK  = 5.0 * (2.0 + real'(INC_FRAC) / 4294967296.0);
   localparam longint HOLD_ADV    = 140;
   localparam longint MARGIN_NS   = 1024;
+  localparam longint PLAN_LEAD_NS = 256;                       // cycles prepared ahead of the evaluation time
   localparam longint CYCLE_BOUND = 3;                          // ns, the period the open time lags
   localparam real    PERIOD_NS   = 2.0 + real'(INC_FRAC) / 4294967296.0;
   localparam int     LISTS       = 4;
@@ -940,6 +941,7 @@ module tb_sched;
     int     oper;
     int     admin;
     longint change;
+    longint cyc_start;
     longint cyc_end;
     bit     cyc_swap;
     int     idx;
@@ -948,6 +950,7 @@ module tb_sched;
     bit     next_swap;
     int     gates;
     longint last_event;
+    longint decided_until;                                     // cycles starting by then were prepared before the change
   } gate_model_t;
 
   gate_model_t gm;
@@ -962,9 +965,10 @@ module tb_sched;
   bit          prev2_step;
   int          gm_open_checks;
   bit          gm_open_on;                                     // check the open times too
-  bit          late_seen;                                      // the engine holds a late change
-  int          gm_late_checks;
-  int          late_age;
+  int          gm_late_checks;                                 // open times taken at the change
+  int          pending_age;                                    // cycles since ConfigPending rose
+  bit          pending_seen;
+  longint      pending_rise_int;                               // T when ConfigPending rose
   int          gm_open_skipped;
   real         prev_exact;
   bit          prev_step;
@@ -999,10 +1003,16 @@ module tb_sched;
         m.oper    = m.admin;
         m.pending = 1'b0;
       end
-      m.started  = 1'b1;
-      m.resync   = 1'b0;
+      m.started   = 1'b1;
+      m.resync    = 1'b0;
+      m.cyc_start = t;
       natural    = t + gm_cycle[m.oper];
-      if (m.pending && m.change <= natural + gm_ext[m.oper]) begin
+      if (m.pending && t <= m.decided_until) begin
+        // prepared before the change was pending: cut only if the change
+        // falls inside it
+        m.cyc_end  = (m.change <= natural) ? m.change : natural;
+        m.cyc_swap = (m.change <= natural);
+      end else if (m.pending && m.change <= natural + gm_ext[m.oper]) begin
         m.cyc_end  = (m.change > t) ? m.change : t;
         m.cyc_swap = 1'b1;
       end else begin
@@ -1021,7 +1031,7 @@ module tb_sched;
     end else begin
       m.next       = m.cyc_end;
       m.next_cycle = 1'b1;
-      m.next_swap  = m.cyc_swap || (m.pending && (m.change <= m.cyc_end));
+      m.next_swap  = m.cyc_swap;
     end
   endfunction
 
@@ -1073,12 +1083,15 @@ module tb_sched;
         gm.next_swap  = gm.pending;
         if (gm.pending) gm.change = gm.next;
       end else begin
+        // An opening counts only if the class was closed before the events
+        // of this cycle, since an interval of 0 never takes effect.
         while (gm.waiting && gm.next <= e) begin
           int gates_step;
           gates_step = gm_gates_now(gm);
           gm_step(gm);
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (((gm_gates_now(gm) >> c) & 1) == 1 && ((gates_step >> c) & 1) == 0) begin
+            if (((gm_gates_now(gm) >> c) & 1) == 1 && ((gates_step >> c) & 1) == 0
+                && ((gates_before >> c) & 1) == 0) begin
               gm_open_at[c]    = gm.last_event;
               gm_open_known[c] = 1'b1;
             end
@@ -1098,37 +1111,36 @@ module tb_sched;
       end
       // The open time the engine shows now was formed in the cycle before from
       // the time of the cycle before that.
-      if (gm_open_on && cycle % 8 == 0 && !prev_step && !prev2_step && gm.started && !gm.resync) begin
+      if (gm_open_on && cycle % 8 == 0 && !prev_step && !prev2_step && !gm.resync) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (dut.gate_states[c] && !(dut.gate_unlimited[c] && !late_seen)) begin
+          if (dut.gate_states[c]) begin
             longint close;
             longint expected;
             close    = gm_close(gm, c, e);
             expected = close - (prev2_int + gm_latency) - CYCLE_BOUND - SPREAD_NS;
             if (expected < 0) expected = 0;
             if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
-            // after a late change the engine takes the swap as a close
-            if (late_age >= 4 && (dut.gate_unlimited[c] || longint'(dut.gate_open_ns[c]) > expected)) begin
-              $display("cycle %0d class %0d open %0d ns after a late change, schedule %0d ns", cycle, c,
-                       dut.gate_open_ns[c], expected);
-              fail("open time after a late change beyond the schedule");
-            end
-            if (late_age >= 4) begin
-              gm_late_checks++;
-            end else if (late_seen || (dut.u_gate.pending_q && !dut.u_gate.swap_planned_q)) begin
-              // A pending change not yet planned may turn out late, and the
-              // clamp takes effect within three cycles of finding it so.
+            if (pending_age < 4 || (dut.u_gate.gate_regs_pending && !gm.pending)) begin
+              // The clamp to a new change settles two cycles after it, and
+              // the model learns of the change once its time is read.
               gm_open_skipped++;
+            end else if (dut.gate_unlimited[c]) begin
+              if (expected < 64'hFFFF_FFFF) begin
+                $display("cycle %0d class %0d unlimited, schedule %0d ns (close %0d)", cycle, c, expected, close);
+                fail("open time unlimited before a close");
+              end
+              gm_open_checks++;
             end else if (longint'(dut.gate_open_ns[c]) != expected
                          && !(gm.pending && close > gm.change
                               && longint'(dut.gate_open_ns[c]) == open_at_change(prev2_int))) begin
-              // A class open to the end of a cycle may show the pending
-              // change as its close, which is earlier than the schedule's.
+              // A class open past a pending change may show the change as
+              // its close, which is earlier than the schedule's.
               $display("cycle %0d class %0d open %0d ns, schedule %0d ns (close %0d)", cycle, c,
                        dut.gate_open_ns[c], expected, close);
               fail("open time differs from the schedule");
             end else begin
               gm_open_checks++;
+              if (longint'(dut.gate_open_ns[c]) != expected) gm_late_checks++;
             end
           end
         end
@@ -1174,8 +1186,9 @@ module tb_sched;
     prev_exact <= now_ns();
     prev_step  <= tb_discontinuity;
     prev2_step <= prev_step;
-    late_seen  <= dut.u_gate.late_q || dut.u_gate.late_set;
-    late_age   <= (dut.u_gate.late_q || dut.u_gate.late_set) ? late_age + 1 : 0;
+    pending_seen <= dut.u_gate.gate_regs_pending;
+    pending_age  <= (dut.u_gate.gate_regs_pending && !pending_seen) ? 0 : pending_age + 1;
+    if (dut.u_gate.gate_regs_pending && !pending_seen) pending_rise_int <= prev_int;
   end
 
   // ---------------------------------------------------------------------------
@@ -1221,11 +1234,23 @@ module tb_sched;
     reg_access(1'b0, REG_CHANGE_SEC_LOW, '0, sec, e);
     reg_access(1'b0, REG_CHANGE_NS, '0, ns, e);
     change = longint'(sec) * 1000000000 + longint'(ns);
-    // the model learns of the change at the same cycle boundary as the engine
+    // The engine prepared the cycles that start up to PLAN_LEAD after the
+    // evaluation time of the commit's end without the change, and cuts the
+    // one that holds it.
     @(posedge clk);
-    gm.admin   = id;
-    gm.pending = 1'b1;
-    gm.change  = change;
+    gm.admin         = id;
+    gm.pending       = 1'b1;
+    gm.change        = change;
+    gm.decided_until = gm.started ? pending_rise_int + gm_latency + PLAN_LEAD_NS - 6 : 0;
+    if (gm.started && !gm.cyc_swap && gm.change <= gm.cyc_end) begin
+      gm.cyc_end  = gm.change;
+      gm.cyc_swap = 1'b1;
+      if (gm.next_cycle || gm.next >= gm.change) begin
+        gm.next       = gm.change;
+        gm.next_cycle = 1'b1;
+        gm.next_swap  = 1'b1;
+      end
+    end
     // before a list runs, a new change replaces the start of a pending one
     if (!gm.started) begin
       gm.waiting    = 1'b1;
@@ -1561,6 +1586,254 @@ module tb_sched;
     $display("case short lists: one entry open for good, short window waits, oversize discarded per class");
     gates_off();
     quiesce();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Gate control: short entries, late changes and the prefetch queue
+  // ---------------------------------------------------------------------------
+  task automatic gate_stats_clear();
+    gm_worst        = 0.0;
+    gm_transitions  = 0;
+    gm_open_checks  = 0;
+    gm_open_skipped = 0;
+    gm_late_checks  = 0;
+  endtask
+
+  function automatic void gate_stats_show(string name);
+    $display("case %s: %0d transitions, worst error %0.3f ns (target one core cycle, %0.3f ns; make unit-sched), %0d open times checked, %0d at a pending change, %0d skipped",
+             name, gm_transitions, gm_worst, PERIOD_NS, gm_open_checks, gm_late_checks, gm_open_skipped);
+  endfunction
+
+  // Intervals of 1, 2, 3 and 5 core cycles (3, 5, 7 and 12 ns) with random
+  // gates, mixed with long entries
+  function automatic void short_list(int id, int entries, int long_share);
+    longint sum = 0;
+    longint shorts [4] = '{3, 5, 7, 12};
+    gm_list[id].delete();
+    for (int k = 0; k < entries; k++) begin
+      gate_entry_t g;
+      g.gates = $urandom_range(255);
+      g.op    = 0;
+      if ($urandom_range(99) < long_share) g.interval = longint'($urandom_range(400, 150));
+      else g.interval = shorts[$urandom_range(3)];
+      sum += g.interval;
+      gm_list[id].push_back(g);
+    end
+    gm_cycle[id] = sum;
+    gm_ext[id]   = 0;
+  endfunction
+
+  // Entries of one to five core cycles, first among long ones, then all
+  // short across a change, and time steps while the queue runs ahead.
+  task automatic case_gate_short_entries();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    short_list(0, 24, 30);
+    gm_base[0] = now_int() + 8000;
+    commit_list(0, change);
+    if (change != gm_base[0]) fail("short entries: change time is not the base time");
+    idle(30000);
+    if (!gm.started) fail("short entries: list did not start");
+
+    short_list(1, 12, 0);
+    gm_cycle[1] += 5;
+    gm_base[1]   = next_start(gm_base[0], gm_cycle[0], now_int() + 20000) + 2;
+    commit_list(1, change);
+    idle(30000);
+    if (gm.pending || gm.oper != 1) fail("short entries: change to the short list not applied");
+
+    step_time(now_int() + 3_000_000);
+    idle(10000);
+    step_time(now_int() - 77_777);
+    idle(10000);
+    if (gm_transitions < 10000) fail($sformatf("short entries: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate short entries");
+    gates_off();
+  endtask
+
+  // One entry with cycle times of 12 and 13 ns, two entries in a 12 ns
+  // cycle, and entries cut by a 20 ns cycle.
+  task automatic case_gate_one_entry();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    gm_list[0].delete();
+    gm_list[0].push_back('{gates: 'h0F, op: 0, interval: 12});
+    gm_cycle[0] = 12;
+    gm_ext[0]   = 0;
+    gm_base[0]  = now_int() + 5000;
+    commit_list(0, change);
+    idle(4000);
+    if (dut.gate_states != 8'h0F) fail("one entry: wrong gates");
+
+    gm_list[1].delete();
+    gm_list[1].push_back('{gates: 'hF0, op: 0, interval: 13});
+    gm_cycle[1] = 13;
+    gm_ext[1]   = 0;
+    gm_base[1]  = now_int() + 5003;
+    commit_list(1, change);
+    idle(4000);
+    if (gm.oper != 1 || dut.gate_states != 8'hF0) fail("one entry: change not applied");
+
+    gm_list[2].delete();
+    gm_list[2].push_back('{gates: 'h55, op: 0, interval: 3});
+    gm_list[2].push_back('{gates: 'hAA, op: 0, interval: 9});
+    gm_cycle[2] = 12;
+    gm_ext[2]   = 0;
+    gm_base[2]  = now_int() + 5001;
+    commit_list(2, change);
+    idle(8000);
+    if (gm.oper != 2) fail("one entry: two-entry list not applied");
+
+    gm_list[3].delete();
+    for (int k = 0; k < 5; k++) gm_list[3].push_back('{gates: 1 << k, op: 0, interval: 5});
+    gm_cycle[3] = 20;
+    gm_ext[3]   = 0;
+    gm_base[3]  = now_int() + 5000;
+    commit_list(3, change);
+    idle(8000);
+    if (gm.oper != 3) fail("one entry: cut list not applied");
+    if (gm_transitions < 4000) fail($sformatf("one entry: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate one entry");
+    gates_off();
+  endtask
+
+  // Intervals of 0 first, in the middle and last. A last entry of 0 holds
+  // its states to the end of the cycle.
+  task automatic case_gate_zero_intervals();
+    longint change;
+    restart();
+    gates_on();
+    gate_stats_clear();
+    gm_list[0].delete();
+    gm_list[0].push_back('{gates: 'h01, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h03, op: 0, interval: 100});
+    gm_list[0].push_back('{gates: 'h80, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h0C, op: 0, interval: 7});
+    gm_list[0].push_back('{gates: 'h40, op: 0, interval: 0});
+    gm_list[0].push_back('{gates: 'h30, op: 0, interval: 200});
+    gm_list[0].push_back('{gates: 'hC1, op: 0, interval: 0});
+    gm_cycle[0] = 450;
+    gm_ext[0]   = 0;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    idle(20000);
+    if (gm_transitions < 300) fail($sformatf("zero intervals: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate zero intervals");
+    gates_off();
+  endtask
+
+  // A change committed while the cycle that holds it runs: a base time
+  // ahead inside the cycle, and one in the past moved into it.
+  task automatic case_gate_late_change();
+    longint      change;
+    longint      start;
+    logic [31:0] errors;
+    logic        e;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    random_list(0, 5, 500, 900);
+    gm_cycle[0] = 5000;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    while (now_int() < gm_base[0] + 3 * gm_cycle[0]) idle(10);
+
+    // base time ahead, 3,517 ns into the running cycle
+    random_list(1, 4, 300, 800);
+    while (!(gm.idx == 0 && gm.next_cycle == 0 && now_int() + MIN_LATENCY - gm.last_event < 100)) idle(1);
+    start      = gm.last_event;
+    gm_base[1] = start + 3517;
+    commit_list(1, change);
+    if (change != gm_base[1]) fail("late change: change time is not the base time");
+    if (gm.cyc_end != change || !gm.cyc_swap) fail("late change: test setup, change not inside the running cycle");
+    while (now_int() < change + 2 * gm_cycle[1]) idle(10);
+    if (gm.pending || gm.oper != 1) fail("late change: not applied");
+    reg_read_expect(REG_OPER_CYCLE, 32'(gm_cycle[1]));
+
+    // base time in the past, in phase so the change falls 1,701 ns after
+    // a cycle start of list 2, which runs cycles of 6 us
+    random_list(2, 6, 400, 900);
+    gm_cycle[2] = 6000;
+    gm_base[2]  = next_start(gm_base[1], gm_cycle[1], now_int() + 4000);
+    commit_list(2, change);
+    while (now_int() < change + 2 * gm_cycle[2]) idle(10);
+    if (gm.oper != 2) fail("late change: list 2 not applied");
+    reg_access(1'b0, REG_CHANGE_ERRORS, '0, errors, e);
+    random_list(3, 3, 500, 1000);
+    gm_cycle[3] = 2500;
+    while (!(gm.idx == 0 && gm.next_cycle == 0 && now_int() + MIN_LATENCY - gm.last_event < 100)) idle(1);
+    start      = gm.last_event;
+    gm_base[3] = (start + 1701) % 2500 + 2500;
+    commit_list(3, change);
+    if (change != start + 1701) fail($sformatf("late change: past base moved to %0d, expected %0d", change, start + 1701));
+    if (gm.cyc_end != change || !gm.cyc_swap) fail("late change: test setup, moved change not inside the running cycle");
+    reg_read_expect(REG_CHANGE_ERRORS, errors + 1);
+    while (now_int() < change + 3 * gm_cycle[3]) idle(10);
+    if (gm.pending || gm.oper != 3) fail("late change: past base not applied");
+    if (gm_transitions < 40) fail($sformatf("late change: only %0d transitions seen", gm_transitions));
+    gate_stats_show("gate late change");
+    gates_off();
+  endtask
+
+  // The cycle that ends at a pending change is prepared in the first core
+  // cycle n with T(n-3) + MIN_LATENCY + PLAN_LEAD at or after its start. A
+  // replacement written 20 ns before that is accepted, one written 20 ns
+  // after is refused and the change takes place as committed.
+  task automatic case_gate_replace_edge();
+    longint      change;
+    longint      prepare;
+    logic [31:0] d;
+    logic        e;
+    restart();
+    gates_on();
+    gate_stats_clear();
+
+    random_list(0, 4, 300, 700);
+    gm_cycle[0] = 2000;
+    gm_base[0]  = now_int() + 6000;
+    commit_list(0, change);
+    while (now_int() < gm_base[0] + 2 * gm_cycle[0]) idle(10);
+
+    // last accepted moment
+    random_list(1, 3, 200, 500);
+    gm_base[1] = next_start(gm_base[0], gm_cycle[0], now_int() + 10 * gm_cycle[0]);
+    commit_list(1, change);
+    prepare = change - gm_cycle[0] - MIN_LATENCY - PLAN_LEAD_NS;
+    random_list(2, 5, 200, 500);
+    gm_base[2] = next_start(gm_base[0], gm_cycle[0], now_int() + 20 * gm_cycle[0]);
+    write_list(2);
+    while (now_int() < prepare - 20) idle(1);
+    reg_access(1'b1, REG_CONFIG_CHANGE, 32'h1, d, e);
+    if (e) fail("replace edge: replacement 20 ns before the preparation refused");
+    gm.pending = 1'b0;
+    wait_idle_engine();
+    reg_read_expect(REG_CHANGE_NS, 32'(gm_base[2] % 1000000000));
+    @(posedge clk);
+    gm.admin         = 2;
+    gm.pending       = 1'b1;
+    gm.change        = gm_base[2];
+    gm.decided_until = pending_rise_int + gm_latency + PLAN_LEAD_NS - 6;
+    while (now_int() < gm_base[1] + 2 * gm_cycle[0]) idle(10);
+    if (gm.oper != 0 || !gm.pending) fail("replace edge: replaced change took place");
+
+    // just after the preparation
+    prepare = gm_base[2] - gm_cycle[0] - MIN_LATENCY - PLAN_LEAD_NS;
+    write_list(1);
+    while (now_int() < prepare + 20) idle(1);
+    reg_access(1'b1, REG_CONFIG_CHANGE, 32'h1, d, e);
+    if (!e) fail("replace edge: replacement 20 ns after the preparation accepted");
+    reg_read_expect(REG_CHANGE_NS, 32'(gm_base[2] % 1000000000));
+    while (now_int() < gm_base[2] + 3 * gm_cycle[2]) idle(10);
+    if (gm.oper != 2 || gm.pending) fail("replace edge: committed change did not take place");
+    gate_stats_show("gate replace edge");
+    gates_off();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2375,6 +2648,11 @@ module tb_sched;
     case_wrap_before_change();
     case_short_lists();
     case_guard_band();
+    case_gate_short_entries();
+    case_gate_one_entry();
+    case_gate_zero_intervals();
+    case_gate_late_change();
+    case_gate_replace_edge();
     case_hold();
     case_hold_short_window();
     case_express_over_preemptable();
