@@ -440,8 +440,8 @@ Eligibility               ``arn_sch_select``         ready flag registered     1
 Pick                      ``arn_sch_select``         request edge              1 core
 Dequeue grant             ``arn_queue_manager``      ``qm_sch_deq_ready``      0 core, plus the dequeue arbitration
 Descriptor read           ``arn_queue_manager``      ``qm_bm_job_valid``       3 core after the grant
-Job FIFO and first read   ``arn_bm_reader``          read issued               1 core, plus the read arbitration
-Cell read                 ``arn_bm_reader``          ``bm_edit_valid``         2 core, each further word 2 core later
+Job FIFO and first read   ``arn_bm_reader``          read issued               2 core, plus the read arbitration
+Cell read                 ``arn_bm_reader``          ``bm_edit_valid``         1 core, each further word 2 core later
 Editor                    ``arn_egress_editor``      word written into the     3 core, or 4 after an edit that adds a
                                                      transmit FIFO             word or removes bytes without removing
                                                                                one
@@ -500,19 +500,19 @@ NUM_DEST`` cycles.
 
 The reader serves the port channel with the most room first and the lower
 index on a tie. A channel that starts a frame has an empty FIFO and the most
-room. Every other channel that holds a job keeps at least 10 words in its
-FIFO (Buffer Manager, section 5.1) and has less room than the starting
-channel until that channel has had its four reads. Only channels that start
-at the same time therefore compete, and none of them drains before its own
-start. Each of the four reads waits for at most one read of every other
-channel that may take reads, and for one bank conflict. With ``k = min(NUM_CHANNELS,
-2 x FRAME_PORT_LIMIT + 1) - 1`` such channels the four reads take ``4 x (k + 1)``
-cycles against 7 without arbitration.
+room. Every other channel that holds a job keeps at least 8 words in its
+FIFO in either build (Buffer Manager, section 5.1) and has less room than
+the starting channel until that channel has had its four reads. Only
+channels that start at the same time therefore compete, and none of them
+drains before its own start. Each of the four reads waits for at most one
+read of every other channel that may take reads, and for one bank conflict.
+With ``k = min(NUM_CHANNELS, 2 x FRAME_PORT_LIMIT + 1) - 1`` such channels,
+the four reads take ``4 x (k + 1)`` cycles against 7 without arbitration.
 
 At twelve ports a frame start on an idle port also waits while
 ``FRAME_PORT_LIMIT`` (10) other ports are busy, until one of them has read
 the last cell of its frame. That wait is bounded only by the longest frame,
-at ``(ceil(L / 32) - 10) x 25.6`` ns for frames of ``L`` bytes. A run of
+at ``(ceil((L - 4) / 32) - 8) x 25.6`` ns for frames of ``L`` bytes. A run of
 bank conflicts longer than one cycle a read is not bounded here. The
 arbitration terms are given in the following table.
 
@@ -550,7 +550,7 @@ LATENCY_SPREAD      195 ns    2 cycles, plus 65.3 ns, plus 79 cycles of
 
 At reset a window therefore loses 228 ns. A twelve-port build must program
 LATENCY_SPREAD to at least 249 ns plus the frame start limit, which gives
-1,222 ns for frames of up to 1,518 bytes on the other ports. Each word of
+1,273 ns for frames of up to 1,518 bytes on the other ports. Each word of
 ``TX_THRESHOLD`` above 4 adds 2 cycles and one reader round (``k + 1``
 cycles) to the greatest latency. A lower ``TX_THRESHOLD`` makes long frames
 quicker, which changes none of the three registers, because OPEN_LEAD is set
