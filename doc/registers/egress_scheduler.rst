@@ -569,7 +569,9 @@ a preemptable frame, ``sch_mac_hold`` stayed low. A release is checked
 against 25.6 ns when the line had been idle for four XGMII cycles, no
 express frame started first and the preemptable frame had been picked
 longer ago than the greatest latency. The probe allows 0.1 ns for the
-testbench's XGMII clocks, which run up to 10 ppm off nominal. A time outside
+testbench's XGMII clocks, which run up to 10 ppm off nominal. In the
+twelve-port build its greatest bound leaves out the frame start limit, so a
+frame delayed by that limit is reported. A time outside
 its bounds is printed with its port, class and start time. A run made with
 the plusarg ``+sch_latency`` then fails, and the extremes of every path are
 printed in every run. The measured figures are given in the following table.
