@@ -585,10 +585,10 @@ from the request edge or the release, so the bounds checked are 52.2 ns
 ====================================== ================ ========================= ====================
 Make target                            Path             All                       Line free
 ====================================== ================ ========================= ====================
-``make top-default.gate_hold``         express          106, 56.8 to 218.6 ns     52, 56.8 to 70.0 ns
-``make top-default.gate_hold``         preemptable      50, 54.9 to 60.7 ns       50, 54.9 to 60.7 ns
-``make top-default.gate_hold``         release to start 42, 21.7 to 1,889.0 ns    none
-``make top-default.gate_guard_swap``   express          176, 55.1 to 218.6 ns     68, 55.1 to 70.0 ns
+``make top-default.gate_hold``         express          106, 54.8 to 218.6 ns     49, 54.8 to 70.0 ns
+``make top-default.gate_hold``         preemptable      50, 54.8 to 2,444.3 ns    48, 54.8 to 61.1 ns
+``make top-default.gate_hold``         release to start 42, 19.5 to 2,098.0 ns    1, 19.9 ns
+``make top-default.gate_guard_swap``   express          176, 55.3 to 218.6 ns     70, 55.3 to 70.0 ns
 ``make top-default.gate_shaper``       express          1,033, 54.8 to 218.6 ns   510, 54.8 to 70.0 ns
 ``make top-default.line_rate``         express          1,976, 57.2 to 260.6 ns   32, 57.2 to 115.4 ns
 ``make top-default.residence_busy``    express          64, 61.2 to 219.0 ns      8, 61.2 to 73.6 ns
@@ -599,12 +599,12 @@ Make target                            Path             All                     
 ``make top-default.isolation_preempt`` release to start 16, 22.5 to 4,540.2 ns    4, 23.9 to 24.7 ns
 ====================================== ================ ========================= ====================
 
-The least times lie 2.5 ns (express), 4.9 ns (preemptable) and 2.5 ns
+The least times lie 2.5 ns (express), 4.8 ns (preemptable) and 0.3 ns
 (release) above the derived least values. Free frames took up to 115.4 ns,
 more than the 65.3 ns without arbitration. In ``gate_hold`` every free frame
 above 65.3 ns was requested within 45 ns of a request on another port, when
-the gates of all eight ports opened together. In one such opening the eight
-ports took 59.3 to 70.0 ns. No resumed fragment followed a
+the gates of all eight ports opened together. In one such opening seven
+ports requested within 16 ns of each other and took 59.3 to 69.8 ns. No resumed fragment followed a
 release directly in these runs, so that path is derived only, and no run
 made every port channel start at once, so the arbitration terms of section
 6.2.2 are not reached.
