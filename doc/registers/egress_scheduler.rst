@@ -439,7 +439,7 @@ Stage                     Module                     Ends at                   C
 Eligibility               ``arn_sch_select``         ready flag registered     1 core
 Pick                      ``arn_sch_select``         request edge              1 core
 Dequeue grant             ``arn_queue_manager``      ``qm_sch_deq_ready``      0 core, plus the dequeue arbitration
-Descriptor read           ``arn_queue_manager``      ``qm_bm_job_valid``       3 core after the grant
+Descriptor read           ``arn_queue_manager``      ``qm_bm_job_valid``       3 core
 Job FIFO and first read   ``arn_bm_reader``          read issued               2 core, plus the read arbitration
 Cell read                 ``arn_bm_reader``          ``bm_edit_valid``         1 core, each further word 2 core later
 Editor                    ``arn_egress_editor``      word written into the     3 core, or 4 after an edit that adds a
