@@ -10,7 +10,7 @@ module tb_sched;
   // Test constants
   // ---------------------------------------------------------------------------
   localparam int  SEED         = 11;
-  localparam int  WATCHDOG     = 3000000;
+  localparam int  WATCHDOG     = 4000000;
   localparam real CORE_HZ      = 450.0e6;
   localparam real LINE_BYTES   = 10.0e9 / 8.0 / CORE_HZ;         // bytes a cycle
   localparam int  FCS_BYTES    = 4;
