@@ -1030,13 +1030,13 @@ The measured figures are listed in the following table.
 Figure                          Target        Measured (``make unit-sched``)
 =============================== ============= ==================================
 Worst gate transition error     2.222 ns      2.111 ns over 1,099 transitions
-Same, entries of 3 to 12 ns     2.222 ns      2.111 ns over 14,301 transitions
-Same, late changes              2.222 ns      2.000 ns over 72 transitions
-Opening shown after its lead    0 ns or more  4.9 to 7.0 ns over 1,893 openings
-Open times against the schedule section 5.7   150,834 checked, 4,424 of them
+Same, entries of 3 to 12 ns     2.222 ns      2.111 ns over 14,289 transitions
+Same, late changes              2.222 ns      2.111 ns over 61 transitions
+Opening shown after its lead    0 ns or more  4.8 to 6.9 ns over 1,893 openings
+Open times against the schedule section 5.7   150,791 checked, 4,428 of them
                                               at a pending change
-Worst list hold edge error      2.222 ns      0.556 ns over 16 edges
-Least guard band slack          0 ns or more  30.3 ns over 108 express frames
+Worst list hold edge error      2.222 ns      0.778 ns over 16 edges
+Least guard band slack          0 ns or more  22.0 ns over 108 express frames
 Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 =============================== ============= ==================================
 
