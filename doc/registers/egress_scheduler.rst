@@ -652,11 +652,11 @@ The list hold is kept across cycles and list changes, and falls when
 GATE_ENABLED is cleared.
 
 HOLD_ADVANCE is the time from the decision to hold to the end of the last
-preemptable byte at the pins. Its reset value of 140 ns is the sum of the
-following times, 139.3 ns in all.
+preemptable byte at the pins. Its reset value of 142 ns is the sum of the
+following times, 141.5 ns in all.
 
-* Four cycles of the guard hold pipeline up to ``sch_mac_hold`` (8.9 ns).
-  The list hold takes two.
+* Five cycles of the guard hold up to ``sch_mac_hold`` (11.1 ns, section
+  7.2). The list hold takes two.
 * The wait for the first XGMII edge, the second synchronizer stage and the
   cut decision at the next edge (19.2 ns at most).
 * Up to 127 bytes from that decision, which are 123 bytes of a preemptable
@@ -666,13 +666,16 @@ following times, 139.3 ns in all.
 
 It holds for an addFragSize of 0. The guard hold adds the line time of the
 longer fragments itself (section 7.2), so a larger addFragSize needs no
-change of HOLD_ADVANCE for the guard hold. For the list hold it lengthens the
-shortest fragment to
-``64 x (1 + addFragSize) - 4`` bytes, and HOLD_ADVANCE must then grow by
-0.8 ns for every added byte. Because the list is evaluated MIN_LATENCY
-ahead of the pins (section 5.5), the list hold rises ``MIN_LATENCY +
-HOLD_ADVANCE`` before the start of its entry, which is MIN_LATENCY more than
-the preemptable bytes need.
+change of HOLD_ADVANCE for the guard hold. For the list hold it does not. The
+longest run of a preemptable frame to its next permitted cut or its end is
+``128 x (1 + addFragSize) - 5`` bytes (123, 251, 379 or 507), because a frame
+of up to twice the shortest fragment plus 3 bytes has no permitted cut
+(Port MAC, section 3.5.4). HOLD_ADVANCE must therefore grow by 102.4 ns (128
+byte times) for every step of addFragSize when the list uses
+Set-And-Hold-MAC. Because the list is evaluated MIN_LATENCY ahead of the
+pins (section 5.5), the list hold rises ``MIN_LATENCY + HOLD_ADVANCE`` before
+the start of its entry, which is MIN_LATENCY more than the preemptable bytes
+need.
 
 7.2 Guard hold
 --------------
@@ -738,11 +741,14 @@ is the shortest final fragment, ``64 x (1 + addFragSize) - 4`` bytes, plus
 the 80 byte times of report lag. A hold raised for the next frame can cut the
 oldest only within those last bytes.
 
-The rule is evaluated in four registered stages, each carrying the class
-and validity of its own frame. The guard hold in cycle ``n`` is the rule
-applied to the report and the FIFO of cycle ``n - 4`` and to the gates of
-cycle ``n - 1``. It changes only when the rule does and never pulses on data
-of a frame that has ended.
+The report is registered at the input of the guard hold, and the rule is
+evaluated in four further registered stages, each carrying the class and
+validity of its own frame. The guard hold in cycle ``n`` is the rule applied
+to the report of cycle ``n - 5`` and to the gates of cycle ``n - 1``. It
+changes only when the rule does and never pulses on data of a frame that
+has ended. An older report only gives a larger remainder, so between a
+change of the gates and the MAC lie only the last stage and the register of
+``sch_mac_hold``.
 
 Preemption may change while frames are recorded or on the line. Recording
 does not depend on it, and the rule of every cycle uses the present
@@ -751,13 +757,13 @@ section 6.1 that is sent whole after preemption falls is therefore held
 until its whole remainder fits. ``mac_sch_preempt_active`` lags the port
 domain by up to three core cycles, so a frame that the MAC starts within
 that lag of a change is judged in the form it was not started with for up to
-seven cycles.
+eight cycles.
 
 The progress report is reset together with the joint reset of the
 preemptable transmit FIFO, which a port reset and a core reset both cause
 (Port MAC, section 5). ``mac_sch_pmac_flush`` is high while the core side of
 the report is in that reset. The FIFO is then emptied, no pick is recorded,
-no preemptable class is picked, and the guard hold falls four cycles later.
+no preemptable class is picked, and the guard hold falls five cycles later.
 A frame picked before the flush whose first word reaches the transmit FIFO
 after the joint reset is sent without an entry. Its end then removes a later
 entry, so the hold is judged on the wrong frame until the preemptable
@@ -1008,8 +1014,10 @@ hold preempt switch     Frames of 1,000 to 1,500 bytes in 3-us windows while
                         preemption is switched 16 times, then a flush in
                         mid-traffic: no frame tracked after it
 hold frag size          Frames of 64 to 1,500 bytes in 2.5-us windows for
-                        addFragSize 1 to 3, cut at the longer fragments, and
-                        the first-cut length of section 6.1
+                        addFragSize 1 to 3, cut at the longer fragments, the
+                        first-cut length of section 6.1, and in every cycle
+                        the express view of the bytes owed (section 3)
+                        against the two counts of the line model
 hold completion         300 frames of two preemptable classes whose windows
                         close at different times, reported every 4 to 10
                         cycles
@@ -1042,11 +1050,12 @@ Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 
 The bound checkers assert that no express frame is picked that cannot end
 before its gate closes, that no preemptable frame is picked while hold is
-high, that the guard hold equals the rule of section 7.2 four cycles late,
-that every preemptable pick finds room in its FIFO, that the gates are closed
-during a resynchronisation, that gate events enter the event queue in time
-order and wait while it is full, that the banks swap only with a change
-pending, and that the search and the sweep end in bounded time.
+high, that the guard hold equals the rule of section 7.2 four cycles after
+its input register, that every preemptable pick finds room in its FIFO, that
+the gates are closed during a resynchronisation, that gate events enter the
+event queue in time order and wait while it is full, that the banks swap
+only with a change pending, and that the search and the sweep end in bounded
+time.
 
 11 Latency Bounds of Reserved Streams
 =====================================
