@@ -1050,12 +1050,11 @@ Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 
 The bound checkers assert that no express frame is picked that cannot end
 before its gate closes, that no preemptable frame is picked while hold is
-high, that the guard hold equals the rule of section 7.2 four cycles after
-its input register, that every preemptable pick finds room in its FIFO, that
-the gates are closed during a resynchronisation, that gate events enter the
-event queue in time order and wait while it is full, that the banks swap
-only with a change pending, and that the search and the sweep end in bounded
-time.
+high, that the guard hold equals the rule of section 7.2 four cycles after its
+input register, that every preemptable pick finds room in its FIFO, that the
+gates are closed during a resynchronisation, that gate events enter the event
+queue in time order and wait while it is full, that the banks swap only with a
+change pending, and that the search and the sweep end in bounded time.
 
 11 Latency Bounds of Reserved Streams
 =====================================
