@@ -52,7 +52,7 @@ package arn_sch_pkg;
   localparam logic [15:0]          LATENCY_RESET   = 16'd56;
   localparam logic [15:0]          SPREAD_RESET    = 16'd195;
   localparam logic [15:0]          OPEN_LEAD_RESET = 16'd23;
-  localparam logic [15:0]          ADVANCE_RESET   = 16'd140;
+  localparam logic [15:0]          ADVANCE_RESET   = 16'd142;
   localparam logic [BYTE_TIME_W-1:0] BYTE_TIME_RESET = 20'h0CCCD;  // 0.8 ns
   // The longest edited frame, so nothing is discarded at reset
   localparam frame_len_t           MAX_SDU_RESET   = frame_len_t'(MAX_FRAME_BYTES - 4 + EDIT_GROWTH);
