@@ -913,7 +913,7 @@ module tb_sched;
   localparam longint SPREAD_NS   = 195;
   localparam longint OPEN_LEAD   = 23;
   localparam real    OPEN_SLACK  = 5.0 * (2.0 + real'(INC_FRAC) / 4294967296.0);
-  localparam longint HOLD_ADV    = 140;
+  localparam longint HOLD_ADV    = 142;
   localparam longint MARGIN_NS   = 1024;
   localparam longint PLAN_LEAD_NS = 256;                       // cycles prepared ahead of the evaluation time
   localparam longint CYCLE_BOUND = 3;                          // ns, the period the open time lags
