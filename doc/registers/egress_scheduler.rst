@@ -853,13 +853,13 @@ Offset          Name                         Access Reset        Description
                                                                  A read captures the time for the two below
 0x254           CURRENT_TIME_SEC_LOW         R      none         Captured seconds 31:0
 0x258           CURRENT_TIME_NS              R      none         Captured nanoseconds
-0x260           MIN_LATENCY                  RW     0x00000050   Bits 15:0, lead at which the list is
+0x260           MIN_LATENCY                  RW     0x00000038   Bits 15:0, lead at which the list is
                                                                  evaluated, ns
-0x264           LATENCY_SPREAD               RW     0x00000040   Bits 15:0, longest latency to the pins less
+0x264           LATENCY_SPREAD               RW     0x000000C3   Bits 15:0, longest latency to the pins less
                                                                  MIN_LATENCY, ns
-0x268           HOLD_ADVANCE                 RW     0x000000B4   Bits 15:0, hold advance in ns
+0x268           HOLD_ADVANCE                 RW     0x0000008E   Bits 15:0, hold advance in ns
 0x26C           BYTE_TIME                    RW     0x0000CCCD   Bits 19:0, line time of a byte in ns, 4.16
-0x270           OPEN_LEAD                    RW     0x00000010   Bits 15:0, shortest latency from an opening
+0x270           OPEN_LEAD                    RW     0x00000017   Bits 15:0, shortest latency from an opening
                                                                  to the pins, ns
 0x1000 + 8 x k  ADMIN_ENTRY_GATES            RW     none         Bits 7:0 gate states, bits 9:8 operation
                                                                  of administrative entry k
