@@ -1043,7 +1043,7 @@ Same, late changes              2.222 ns      2.111 ns over 61 transitions
 Opening shown after its lead    0 ns or more  4.8 to 6.9 ns over 1,893 openings
 Open times against the schedule section 5.7   150,791 checked, 4,428 of them
                                               at a pending change
-Worst list hold edge error      2.222 ns      0.778 ns over 16 edges
+Worst list hold edge error      2.222 ns      0.556 ns over 16 edges
 Least guard band slack          0 ns or more  22.0 ns over 108 express frames
 Line gap with QUANTUM of 64     0 cycles      0 cycles (64 and 1,500 bytes)
 =============================== ============= ==================================
