@@ -66,15 +66,20 @@ The findings of the first review are listed in the following table.
      - high
      - The port scheduler owns the line and asserts hold when a preemptable
        remainder no longer fits.
-     - ``unit-sched`` cases ``hold`` (guard hold against a MAC model, no
-       byte in a closed window) and ``express preempts``, with the
-       assertion ``a_hold_when_no_fit``. ``unit-mac_tx`` cases
-       ``cut_boundary``, ``hold_release``, ``mixed`` and ``report``, and
+     - ``unit-sched`` cases ``hold``, ``hold back to back``, ``hold
+       preempt switch``, ``hold frag size`` and ``hold completion`` (the
+       guard hold against a remainder model every cycle, with back-to-back
+       frames and several frames ending between two progress reports), and
+       ``express preempts``, with the assertions ``a_hold_follows_rule`` and
+       ``a_pmac_byte_in_gate``. ``unit-mac_tx`` cases ``cut_boundary``,
+       ``hold_release``, ``mixed``, ``report`` and ``report_ended``, and
        ``unit-mac_link``. Top level: ``mm_cut_edge`` and ``residence_busy``
-       (express side), and ``gate_hold`` with its pin monitor (no
-       preemptable byte before an opening or after a close, preempted
-       frames cut at the hold, a preemptable frame not yet started held
-       too). No proof yet.
+       (express side), ``gate_hold``, ``preempt_gate_burst`` (express
+       bursts just before a preemptable gate closes), ``preempt_flood_gates``,
+       ``preempt_frag_size`` and ``isolation_preempt``, each with a pin
+       monitor. The SymbiYosys proof of the Egress Scheduler document
+       (section 10.1) is bounded and replaces the gate engine by its
+       contract.
    * - DR-4
      - Copy A of a sequence number is recorded by FRER and then dropped at
        admission, so copy B is eliminated and the number is lost.
@@ -122,6 +127,8 @@ The findings of the first review are listed in the following table.
        starts in a window it cannot finish in) and ``gate_max_sdu`` (frames
        over the maximum SDU dropped and counted per class, a head longer
        than every window waits).
+       ``gate_short_entries`` and ``gate_config_change`` (late changes
+       and replacements, every Oper object read back).
    * - DR-8
      - Two ways of 128 four-entry buckets cannot hold 1,024 streams.
      - high
@@ -157,16 +164,19 @@ The findings of the first review are listed in the following table.
      - A fixed latency register cannot place gate transitions at the pins,
        because the selection-to-pins latency varies by a few cycles.
      - medium
-     - The gate list is evaluated at PTP time plus the minimum latency, and
-       the spread is included in every guard band.
-     - ``unit-sched`` cases ``guard band``, which places frames at the
-       pins with ``MIN_LATENCY`` plus ``LATENCY_SPREAD``, and ``gate
-       timing``, with openings shown to the selection only ``OPEN_LEAD``
-       before their time. Top level: ``gate_timing`` and
-       ``gate_base_past`` (transitions read with the time base fraction,
-       worst 2.111 ns), and the pin monitors of ``gate_guard_swap``,
-       ``gate_hold``, ``gate_short_window``, ``gate_extension`` and
-       ``gate_step_pins`` (no byte before an opening or after a close).
+     - The gate list is evaluated at PTP time plus ``MIN_LATENCY``, an
+       opening is shown ``OPEN_LEAD`` before its time, and ``MIN_LATENCY``
+       plus ``LATENCY_SPREAD`` is in every guard band. All three are derived
+       stage by stage (Egress Scheduler, section 6.2): 23, 56 and 195 ns at
+       reset.
+     - ``unit-sched`` cases ``guard band`` and the gate timing cases (worst
+       2.111 ns, entries down to one core cycle). Top level:
+       ``gate_timing``, ``gate_base_past`` and ``gate_short_entries``
+       (transitions read with the time base fraction), and the pin monitors
+       of every gate test, which place each frame's first and last byte on
+       a time line from a time base capture. ``arn_sch_latency_probe``
+       checks every frame and release of every top-level test against the
+       derived bounds (a run fails on it with ``+sch_latency``).
 
 1.2 Second review
 -----------------
