@@ -167,8 +167,9 @@ The findings of the first review are listed in the following table.
      - The gate list is evaluated at PTP time plus ``MIN_LATENCY``, an
        opening is shown ``OPEN_LEAD`` before its time, and ``MIN_LATENCY``
        plus ``LATENCY_SPREAD`` is in every guard band. All three are derived
-       stage by stage (Egress Scheduler, section 6.2): 23, 56 and 195 ns at
-       reset.
+       stage by stage (Egress Scheduler, section 6.2), with reset values of
+       56 ns for ``MIN_LATENCY``, 23 ns for ``OPEN_LEAD`` and 195 ns for
+       ``LATENCY_SPREAD``.
      - ``unit-sched`` cases ``guard band`` and the gate timing cases (worst
        2.111 ns, entries down to one core cycle). Top level:
        ``gate_timing``, ``gate_base_past`` and ``gate_short_entries``
