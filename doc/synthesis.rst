@@ -130,7 +130,7 @@ own.
 Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port Run
 ======================== ======= ======== ===== ============ ============ ========== ========== =======
 ``arn_buffer_manager``    203105    26150    16 28           31           -          -          full
-``arn_port_mac``          138563    20522     0 519          435          3056       4046       again
+``arn_port_mac``          138556    20543     0 519          435          3056       4102       again
 ``arn_forward``           105594    14565    12 721          166          -          -          again
 ``arn_queue_manager``      75628    10293     4 1200         161          -          -          again
 ``arn_mgmt``               62607     8584    21 941          375          -          -          again
@@ -147,23 +147,23 @@ half-cycle paths. The statistics banks gained a second RAM each for window
 reads, so ``arn_mgmt`` has 21 RAMs. The forwarding unit grew by the learn
 queue of the FDB (32 entries with their bucket hints).
 
-The small build (``make synth-small``) was run in full on the RTL of the
-start of that default run, before the changes above. Every unit met the
-core clock and the XGMII clock. Its figures are given in the following
-table.
+The small build (``make synth-small``) was run in full after those changes,
+before the ended count of the port MAC's progress report and the pipelined
+gate engine of the scheduler were added. Every unit met the core clock and the
+XGMII clock. Its figures are given in the following table.
 
 ======================== ======= ======== ===== ============ ============ ========== ==========
 Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port
 ======================== ======= ======== ===== ============ ============ ========== ==========
 ``arn_buffer_manager``    113308    14616    16 180          190          -          -
-``arn_port_mac``          138458    20513     0 519          435          4638       4061
-``arn_forward``            77007    10748    12 698          154          -          -
+``arn_port_mac``          138562    20522     0 519          435          3056       4046
+``arn_forward``            85122    11877    12 698          183          -          -
 ``arn_queue_manager``      40948     5765     4 1363         379          -          -
-``arn_mgmt``               61434     8477    13 1065         573          -          -
-``arn_egress_editor``      26632     3521     0 955          1030         -          -
+``arn_mgmt``               53653     7440    21 1076         573          -          -
+``arn_egress_editor``      26594     3538     0 927          1030         -          -
 ``arn_time_base``          10582     1519     0 877          814          -          -
 ``arn_egress_scheduler``  107767    14681     4 59           81           -          -
-``arn_psfp``               67873     9560     8 271          177          -          -
+``arn_psfp``               69072     9716     8 133          260          -          -
 ``arn_frer``               13235     1701     3 768          99           -          -
 ======================== ======= ======== ===== ============ ============ ========== ==========
 
@@ -254,8 +254,9 @@ The following checks are not part of this run:
   made, so paths between units are covered only by the port budgets of
   section 2.
 - The large build (12 ports, 4 MiB) is not run.
-- The small build was not run again after the changes of section 3, and the
-  default units marked ``full`` were not changed after the full run.
+- The small build was not run again after the changes to the port MAC and
+  the scheduler, and the default units marked ``full`` were not changed after
+  the full run.
 - The buffer manager runs took 25 to 35 minutes each on a shared machine,
   so the default ``SYNTH_TIMEOUT`` is 3,600 s for every unit. A run that
   exceeds it reports ``synthesis-failed``.
