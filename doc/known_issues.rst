@@ -317,9 +317,9 @@ not fixed.
   time base are not tested with the gate engine.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
-* The scheduler grew by about 37,000 cells with the pipelined gate engine
-  and meets the core clock by 6 ps on register paths (``syn/synth.sh -b
-  default arn_egress_scheduler``, before the latency reset values changed).
+* The scheduler meets the core clock by only 6 ps on register paths, on
+  the guard hold path from the frame FIFO's write pointer to the remainder
+  register (``syn/synth.sh -b default arn_egress_scheduler``).
 
 4.6 Management, statistics and editor
 -------------------------------------
