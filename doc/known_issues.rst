@@ -36,16 +36,25 @@ listed in the following table.
 
 The following features of the requirements are not built in this release.
 
-* SymbiYosys proofs of cell conservation and gate compliance. ``make
-  formal`` runs the existing proofs of the clock-crossing FIFO, the FRER
-  decision (k-induction at depth 6) and the receive fragment order (bounded
-  to 12 cycles, its k-induction task is skipped because it does not finish
-  in 10 minutes). Every task passed when last run, but ``formal`` is not in
-  CI, because the FIFO's PDR proof alone takes about 15 CPU minutes.
+* The SymbiYosys proof of cell conservation. ``make formal`` runs the
+  proofs of the clock-crossing FIFO, the FRER decision (k-induction at depth
+  6), the receive fragment order (bounded to 12 cycles, its k-induction task
+  is skipped because it does not finish in 10 minutes) and gate compliance
+  (Egress Scheduler, section 10.1). ``formal`` is not in CI, because the
+  FIFO's PDR proof alone takes about 15 CPU minutes.
+* The gate compliance proof is bounded at 42 cycles from reset, which
+  covers about 20 cycles of line traffic and never a whole frame, and it
+  replaces the gate engine by a model of its contract, so the engine, its
+  list RAMs, commit, search, resynchronisation, time steps and flush are
+  not proved. The other classes are always open, every class is strict,
+  and ``MIN_LATENCY`` and ``LATENCY_SPREAD`` are 16 and 8 ns in the proof.
+  Its ``cover_hold`` task is not reached within 76 cycles, so the proof
+  has not shown a preemptable frame held at a close and resumed.
 * Coverage measurement and layout. The last full synthesis run (``make
-  synth``) came before the latest changes to seven units, which were run
-  again on their own, and the small build was not run again after them
-  (Arnhem-TSN Synthesis and Timing, section 3).
+  synth``) came before the latest changes to eight units, which were run
+  again on their own, and the small build was not run again after the
+  changes to the port MAC and the scheduler (Arnhem-TSN Synthesis and
+  Timing, section 3).
 
 3 Targets not yet met or not yet measured
 =========================================
@@ -77,11 +86,26 @@ below.
   the pins the first and last byte of every frame are checked against the
   schedule with a time line taken from a time base capture, which is checked
   against its read only to within that read's latency of a few cycles.
-* The close side of every gate still uses ``MIN_LATENCY`` plus
-  ``LATENCY_SPREAD`` (144 ns at reset), a pipeline estimate, while the
-  longest express latency measured from selection to the pins was 70 ns
-  (``make top-default.gate_guard_swap`` with ``+sch_latency``). With
-  ``OPEN_LEAD`` at 16 ns a window loses 128 ns.
+* The close side of every gate uses ``MIN_LATENCY`` plus
+  ``LATENCY_SPREAD`` (251 ns at reset), derived for every port channel
+  starting a frame at once (Egress Scheduler, section 6.2), so a window
+  loses 228 ns. No run reached the derived arbitration worst case. The
+  longest express latency with the line free was 115.4 ns (``make
+  top-default.line_rate`` with ``+sch_latency``). The reader's arbitration
+  term counts one bank conflict a read and assumes that no channel drains
+  during its first four reads, which is reasoned and not traced. A longer
+  run of writes into one bank is not bounded, and ``LATENCY_SPREAD`` does
+  not cover it.
+* The reset value of ``LATENCY_SPREAD`` does not cover the twelve-port
+  build, where a frame start can wait behind ``FRAME_PORT_LIMIT`` busy
+  ports for up to the longest frame's read time, and the latency probe's
+  twelve-port bound leaves that wait out.
+* The list hold rises ``MIN_LATENCY`` plus ``HOLD_ADVANCE`` before its
+  entry, which is ``MIN_LATENCY`` more than the preemptable bytes need. No
+  resumed fragment followed a release directly in any top-level run, so
+  that path is derived only. The scheduler latency probe cannot see
+  ``TX_ENABLE``, so frames held by a cleared ``TX_ENABLE`` are reported as
+  late and fail a run only with ``+sch_latency``.
 * CI on eight cores exceeds its ten-minute aim. ``make -k -j8 long-first
   lint test elab mutants`` on a clean clone took 1,559 s on an otherwise
   idle machine, package installs not included. The critical path is the
