@@ -1,13 +1,16 @@
 [tasks]
 bmc
+bmc_frames
 cover_hold
 cover_express
 
 [options]
 bmc: mode bmc
 bmc: depth 42
+bmc_frames: mode bmc
+bmc_frames: depth 85
 cover_hold: mode cover
-cover_hold: depth 76
+cover_hold: depth 80
 cover_express: mode cover
 cover_express: depth 60
 cover_hold: vcd off
@@ -18,6 +21,7 @@ smtbmc bitwuzla
 
 [script]
 bmc: read_slang -D ARN_FORMAL_PROOF arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+bmc_frames: read_slang -D ARN_FORMAL_PROOF -D ARN_FORMAL_SHORT_FRAMES arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
 cover_hold: read_slang -D ARN_FORMAL_COVER_HOLD arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
 cover_express: read_slang -D ARN_FORMAL_COVER_EXPRESS arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
 prep -top tb_sch_gate_formal

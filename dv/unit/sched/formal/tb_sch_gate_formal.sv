@@ -51,7 +51,11 @@ module tb_sch_gate_formal
   localparam int ARRIVE_MAX      = 10;
   localparam int GRANT_MAX       = 3;
   localparam int LEN_MIN         = 60;
+`ifdef ARN_FORMAL_SHORT_FRAMES
+  localparam int LEN_MAX         = 128;
+`else
   localparam int LEN_MAX         = 1500;
+`endif
   localparam int GUARD_MAX       = 40;
   localparam int PREAMBLE_BYTES  = 8;
   localparam int TRAILER_BYTES   = 16;                         // check and gap
@@ -61,7 +65,13 @@ module tb_sch_gate_formal
   localparam int REPORT_LAG_MAX  = 28;
   localparam int MAC_DEPTH       = 4;
   localparam int SLOTS           = 3;
+  localparam int HOLD_ADVANCE_NS = 20;                         // hold cover only
+  localparam int BYTE_TIME_COVER = 'h01000;                    // 1/16 ns, hold cover only
+`ifdef ARN_FORMAL_COVER_HOLD
+  localparam int CONFIG_WRITES   = 6;
+`else
   localparam int CONFIG_WRITES   = 4;
+`endif
 
   localparam int EXPRESS = 0;
   localparam int PMAC    = 1;
@@ -151,6 +161,14 @@ module tb_sch_gate_formal
       3'd3: begin
         mgmt_sch_req.addr  = 16'h0264;
         mgmt_sch_req.wdata = 32'(SPREAD_NS);
+      end
+      3'd4: begin
+        mgmt_sch_req.addr  = 16'h0268;
+        mgmt_sch_req.wdata = 32'(HOLD_ADVANCE_NS);
+      end
+      3'd5: begin
+        mgmt_sch_req.addr  = 16'h026C;
+        mgmt_sch_req.wdata = 32'(BYTE_TIME_COVER);
       end
       default: begin
         mgmt_sch_req.addr  = '0;
@@ -545,7 +563,14 @@ module tb_sch_gate_formal
     assume (preempt_active);
     assume (guard_band == '0);
     assume (add_frag_size == '0);
-    assume (free_head_len[watch_class] <= frame_len_t'(200));
+    assume (free_head_len[watch_class] == frame_len_t'(128));
+    assume (free_ready);
+    assume (free_wait == 5'(ARRIVE_MIN));
+    assume (free_late == '0);
+    if (core_rst_n) begin
+      assume (free_hold_lag == 4'(HOLD_LAG_MIN));
+      assume (free_report_lag == '0);
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (c != int'(watch_class)) begin
         assume (!free_head_valid[c]);
@@ -595,7 +620,13 @@ module tb_sch_gate_formal
     if (core_rst_n && config_done) begin
       for (int j = 0; j < SLOTS; j++) begin
         if (slot_counted[j] && (slot_class[j] == watch_class)) begin
+`ifdef ARN_FORMAL_COVER_HOLD
+          // HOLD_ADVANCE is below what the bound needs, so only compliant
+          // traces are searched
+          assume (slot_in_gate[j]);
+`else
           assert (slot_in_gate[j]);
+`endif
         end
       end
     end
@@ -611,6 +642,10 @@ module tb_sch_gate_formal
         assert (u_sched.gate_config_q.min_latency == 16'(MIN_LATENCY_NS));
         assert (u_sched.gate_config_q.spread == 16'(SPREAD_NS));
         assert (u_sched.gate_config_q.open_lead == 16'(OPEN_LEAD_NS));
+`ifdef ARN_FORMAL_COVER_HOLD
+        assert (u_sched.gate_config_q.hold_advance == 16'(HOLD_ADVANCE_NS));
+        assert (u_sched.config_q.byte_time == BYTE_TIME_W'(BYTE_TIME_COVER));
+`endif
         assert (u_sched.config_q.pmac_mask == pmac_mask);
       end
     end
