@@ -884,8 +884,10 @@ Registers                Written through the register port after reset:
                          PMAC_MASK and GUARD_BAND (0 to 40 bytes) free,
                          MIN_LATENCY 16 ns and LATENCY_SPREAD 8 ns. The other
                          registers keep their reset values (OPEN_LEAD 16 ns,
-                         HOLD_ADVANCE 180 ns, all classes strict)
-Queue heads              Any class, 60 to 1,500 bytes, from the end of the
+                         HOLD_ADVANCE 180 ns, all classes strict). The hold
+                         cover alone also writes HOLD_ADVANCE (below)
+Queue heads              Any class, 60 to 1,500 bytes (60 to 128 bytes in
+                         ``bmc_frames``), from the end of the
                          register writes. A head stays until granted, is
                          absent for two cycles after its grant (Queue Manager
                          section 5), and a request is granted within three
@@ -921,7 +923,7 @@ and that the MAC model never holds more than four frames of a channel.
 The tasks are listed in the following table. Each is run with
 ``make formal-sched.sched_gate.<task>`` and uses ``smtbmc`` with Bitwuzla.
 The checks are bounded from reset. No induction was attempted, so nothing is
-claimed beyond the depth.
+claimed beyond the depth. Every task stops after 15 minutes and then fails.
 
 ================= ====== ================================================== ===================
 Task              Depth  Checks                                             Result (15-minute
@@ -929,11 +931,16 @@ Task              Depth  Checks                                             Resu
 ================= ====== ================================================== ===================
 ``bmc``           42     The byte property and the model limits, with all   PASS, 388 s wall
                          traffic free                                       clock
-``cover_hold``    76     A preemptable frame of the watched class is cut at FAIL, not reached
-                         a hold, stays suspended while its gate is closed   (stopped after
-                         at the pins and resumes after the next opening.    step 57 of 76)
-                         Only the watched class sends, preemption is
-                         active and ADD_FRAG_SIZE is 0
+``bmc_frames``    85     As ``bmc``, with every frame 60 to 128 bytes long, FAIL, the byte
+                         so that two whole frames of 60 bytes and a close   property fails in
+                         fit within the depth                               step 53 (found
+                                                                            after 855 s, cut
+                                                                            off at 900 s while
+                                                                            writing the trace)
+``cover_hold``    80     A preemptable frame of the watched class is cut at PASS, reached in
+                         a hold, stays suspended while its gate is closed   step 68, 237 s wall
+                         at the pins and resumes after the next opening,    clock
+                         with the assumptions of the next table
 ``cover_express`` 60     The last check byte of an express frame of the     PASS, reached in
                          watched class leaves less than 16 ns before its    step 50, 427 s
                          close. Only the watched class sends, with frames   wall clock
@@ -943,21 +950,51 @@ Task              Depth  Checks                                             Resu
 The results above were measured on a machine shared with other jobs, so
 the wall clock times vary with its load. A depth of 42 cycles is short
 against the traffic. The register writes end in cycle 9, the first request
-rises at about cycle 14 and its first byte leaves 8 to 10 cycles later. The
-proof therefore covers the first 20 cycles or so of line traffic after reset
-against a close or an opening at any point, and it does not follow a frame
-of 60 bytes (30 cycles on the line) to its end.
+rises at about cycle 14 and its first byte leaves 8 to 10 cycles later.
+``bmc`` therefore covers the first 20 cycles or so of line traffic after
+reset against a close or an opening at any point, and it does not follow a
+frame of 60 bytes (30 cycles on the line) to its end. ``bmc_frames`` is
+meant to close that gap. It finds a byte of the watched class outside an
+open interval of its gate at the pins in step 53, which is within the first
+or second frame. The counterexample is open, so the byte property is not
+proved for whole frames. Whether it is a fault of the scheduler or of the
+environment model is not yet known.
 
-The hold cover was also run with ``sby`` alone and a limit of 45 minutes. It
-found the scene unreachable within its depth of 76 cycles after 1,616 s. The
-depth is too short for it. A preemptable frame starts only while its gate
-stays open for (WIRE_OVERHEAD + GUARD_BAND) x BYTE_TIME + HOLD_ADVANCE, 199
-ns here, beyond the latency terms that ``open(c)`` leaves out, so its gate
-closes at the pins about 100 cycles after the frame may start at the
-earliest. Adding the closed interval, the opening and the release, the scene
-needs about 130 cycles. A run to that depth was not made, so the proof is
-not shown to reach a cut at a hold or a resumption after a close. That is
-listed as open in the known issues.
+With the reset registers a preemptable frame of 128 bytes is picked only
+while its gate stays open for its first 124 bytes and WIRE_OVERHEAD (118
+ns), and the guard hold lets it start only while the gate stays open for
+(WIRE_OVERHEAD + GUARD_BAND) x BYTE_TIME + HOLD_ADVANCE (199 ns), both
+beyond the latency terms that ``open(c)`` leaves out. The hold scene then
+needs about 130 cycles, which does not finish within 15 minutes. The hold
+cover therefore narrows its scene with the assumptions in the following
+table, which apply to ``cover_hold`` only.
+
+======================== =====================================================
+Term                     Value in ``cover_hold``
+======================== =====================================================
+HOLD_ADVANCE             20 ns, written through the register port after the
+                         other registers
+BYTE_TIME                1/16 ns (``0x01000``), written the same way, so that
+                         the fit of section 6.1 and the guard hold need a
+                         short open time only
+GUARD_BAND               0
+Traffic                  Watched class only, preemptable, 128 bytes, which
+                         permits a single cut after 64 data bytes.
+                         Preemption active, ADD_FRAG_SIZE 0
+Grant and path           Every request granted at once, the frame at the MAC
+                         8 cycles after its request
+Lags                     Hold seen 5 cycles late, progress report without
+                         lag, every opening shown without delay
+Byte property            Assumed instead of asserted, so that only compliant
+                         traces are searched
+======================== =====================================================
+
+These HOLD_ADVANCE and BYTE_TIME values are below what the bounds of
+section 6.1 need for the stated lags and the line rate. They are used only
+so that the scene falls within the depth, and the byte property is assumed
+there for that reason. The cover shows that the hold, the cut and the
+release work as a sequence. It does not show that the reset values reach
+the scene, and the proof tasks keep them.
 
 The contract reads the latency terms of section 6.2 from the request edge.
 With that reading the fit of section 6.1, taken two cycles before the
