@@ -929,7 +929,7 @@ claimed beyond the depth. Every task stops after 15 minutes and then fails.
 Task              Depth  Checks                                             Result (15-minute
                                                                             limit)
 ================= ====== ================================================== ===================
-``bmc``           42     The byte property and the model limits, with all   PASS, 388 s wall
+``bmc``           42     The byte property and the model limits, with all   PASS, 382 s wall
                          traffic free                                       clock
 ``bmc_frames``    85     As ``bmc``, with every frame 60 to 128 bytes long, FAIL, the byte
                          so that two whole frames of 60 bytes and a close   property fails in
@@ -942,7 +942,7 @@ Task              Depth  Checks                                             Resu
                          at the pins and resumes after the next opening,    clock
                          with the assumptions of the next table
 ``cover_express`` 60     The last check byte of an express frame of the     PASS, reached in
-                         watched class leaves less than 16 ns before its    step 50, 427 s
+                         watched class leaves less than 16 ns before its    step 50, 280 s
                          close. Only the watched class sends, with frames   wall clock
                          of 60 to 64 bytes
 ================= ====== ================================================== ===================
@@ -956,9 +956,13 @@ reset against a close or an opening at any point, and it does not follow a
 frame of 60 bytes (30 cycles on the line) to its end. ``bmc_frames`` is
 meant to close that gap. It finds a byte of the watched class outside an
 open interval of its gate at the pins in step 53, which is within the first
-or second frame. The counterexample is open, so the byte property is not
-proved for whole frames. Whether it is a fault of the scheduler or of the
-environment model is not yet known.
+or second frame. In its trace a preemptable frame of the watched class is
+picked five cycles before the guard hold rises, and the MAC, whose hold lag
+falls from 14 to 10 cycles, still sees the hold low when the frame arrives
+and starts it about 50 ns before the close. The counterexample is open, so
+the byte property is not proved for whole frames. Whether the fit of
+section 6.1 or the hold lag model of the environment is at fault is not
+yet known.
 
 With the reset registers a preemptable frame of 128 bytes is picked only
 while its gate stays open for its first 124 bytes and WIRE_OVERHEAD (118
