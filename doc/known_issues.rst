@@ -42,14 +42,21 @@ The following features of the requirements are not built in this release.
   is skipped because it does not finish in 10 minutes) and gate compliance
   (Egress Scheduler, section 10.1). ``formal`` is not in CI, because the
   FIFO's PDR proof alone takes about 15 CPU minutes.
-* The gate compliance proof is bounded at 42 cycles from reset, which
-  covers about 20 cycles of line traffic and never a whole frame, and it
-  replaces the gate engine by a model of its contract, so the engine, its
-  list RAMs, commit, search, resynchronisation, time steps and flush are
-  not proved. The other classes are always open, every class is strict,
-  and ``MIN_LATENCY`` and ``LATENCY_SPREAD`` are 16 and 8 ns in the proof.
-  Its ``cover_hold`` task is not reached within 76 cycles, so the proof
-  has not shown a preemptable frame held at a close and resumed.
+* The gate compliance proof passes only its ``bmc`` task, bounded at 42
+  cycles from reset, which covers about 20 cycles of line traffic and never
+  a whole frame. Its ``bmc_frames`` task (frames of 60 to 128 bytes, depth
+  85) fails the byte property in step 53: a preemptable frame granted in
+  step 17 starts in step 31 and is still on the line when its gate closes.
+  The cause is not found. Suspects are the harness, whose ``MIN_LATENCY``
+  and ``LATENCY_SPREAD`` of 16 and 8 ns are below the latency of its own
+  path model and whose hold lag may fall by any amount, and the fit of
+  section 6.1. The proof replaces the gate engine by a model of its
+  contract, so the engine, its list RAMs, commit, search,
+  resynchronisation, time steps and flush are not proved, every other class
+  is always open and every class is strict. The harness keeps the latency
+  values of the earlier register reset. No k-induction was tried. The hold
+  cover is reached only with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at
+  1/16 ns, written in that cover task alone.
 * Coverage measurement and layout. The last full synthesis run (``make
   synth``) came before the latest changes to eight units, which were run
   again on their own, and the small build was not run again after the
