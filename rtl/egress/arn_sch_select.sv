@@ -50,6 +50,9 @@ module arn_sch_select
   logic        [15:0]                     owed_cut;
   logic        [15:0]                     owed_total_q;
   logic        [15:0]                     owed_express_q;
+  logic        [15:0]                     owed_lead_q;
+  logic        [15:0]                     owed_lead_cut;
+  logic        [15:0]                     lead_bytes_q;
   logic        [15:0]                     cut_bytes_q;
   frame_len_t                             preempt_fit_q;
   logic                                   charge_pmac_q;
@@ -169,16 +172,28 @@ module arn_sch_select
   assign owed_cut = (owed_q[PMAC][OWED_W-1:FRAC_W] > cut_bytes_q) ? cut_bytes_q
                     : owed_q[PMAC][OWED_W-1:FRAC_W];
 
+  // The pick of an express frame is timed for the shortest part before a cut,
+  // so that it reaches the MAC while the frame on the line can still be cut.
+  // Only the fit takes the longer part of a larger addFragSize.
+  assign owed_lead_cut = (owed_q[PMAC][OWED_W-1:FRAC_W] > lead_bytes_q) ? lead_bytes_q
+                         : owed_q[PMAC][OWED_W-1:FRAC_W];
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       cut_bytes_q    <= '0;
+      lead_bytes_q   <= '0;
       owed_total_q   <= '0;
       owed_express_q <= '0;
+      owed_lead_q    <= '0;
     end else begin
       cut_bytes_q    <= 16'(preempt_fit_q) + 16'(regs_sel_config.overhead);
+      lead_bytes_q   <= 16'(PREEMPT_FIT) + 16'(regs_sel_config.overhead);
       owed_total_q   <= owed_sum[16] ? '1 : owed_sum[15:0];
       owed_express_q <= mac_sch_preempt_active
                         ? owed_q[EXPRESS][OWED_W-1:FRAC_W] + owed_cut
+                        : (owed_sum[16] ? '1 : owed_sum[15:0]);
+      owed_lead_q    <= mac_sch_preempt_active
+                        ? owed_q[EXPRESS][OWED_W-1:FRAC_W] + owed_lead_cut
                         : (owed_sum[16] ? '1 : owed_sum[15:0]);
     end
   end
@@ -324,7 +339,7 @@ module arn_sch_select
         endcase
         discard_ready_q[c] <= oversize[c] && chan_room[class_pmac[c]];
       end
-      near_free_q[EXPRESS] <= (owed_express_q <= regs_sel_config.lead);
+      near_free_q[EXPRESS] <= (owed_lead_q <= regs_sel_config.lead);
       near_free_q[PMAC]    <= (owed_total_q <= regs_sel_config.lead);
     end
   end
