@@ -314,9 +314,10 @@ list order, continuing into the next prepared cycle, and passes one entry a
 core cycle into a five-stage pipeline that forms the entry's time, hold time
 and close times. A queue of three events feeds the comparison, and keeps
 the event that fired last for the open time. An entry is passed on only
-while it starts at most 256 ns after ``E(n - 4)``, and at most two cycles
-are prepared at a time. Every transition is on time if both of the
-following hold.
+while it starts at most ``256 ns + min(HOLD_ADVANCE, 320 ns)`` after
+``E(n - 4)``, so that its list hold can act in time (section 7.1), and at
+most two cycles are prepared at a time. Every transition is on time if both
+of the following hold.
 
 * Every entry lasts at least one core period (3 ns in whole nanoseconds at
   450 MHz), or 0.
@@ -646,8 +647,12 @@ when the gate of ``c`` is open at some time in ``[t - LATENCY_SPREAD, t]``.
 The operation of an entry acts at the entry's start minus HOLD_ADVANCE:
 Set-And-Hold-MAC raises the list hold and Set-And-Release-MAC lowers it.
 SetGateStates leaves it as it is. The comparison is made as in section 5.5
-against ``t - HOLD_ADVANCE``. When HOLD_ADVANCE is longer than the preceding
-entry less its prefetch, the hold acts as soon as the entry is prefetched.
+against ``t - HOLD_ADVANCE``. The hold of an entry acts only once the entry
+is in the queue and the entry before it has taken effect. Entries are passed
+on up to 320 ns of HOLD_ADVANCE earlier than the gate events need (section
+5.5), so the hold is on time for a HOLD_ADVANCE of up to 550 ns when the
+preceding entry is longer than HOLD_ADVANCE and the entry's cycle has been
+prepared. Otherwise the hold acts as soon as both conditions are met.
 The list hold is kept across cycles and list changes, and falls when
 GATE_ENABLED is cleared.
 

@@ -57,6 +57,7 @@ module arn_sch_gate_entry
   logic                                 advance;
 
   // horizon of each prepared cycle
+  logic        [15:0]                   lead_q;
   time_part_t                           horizon_part_q;
   sched_time_t                          horizon_q;
   time_diff_t  [1:0]                    reach_part_q;
@@ -153,15 +154,23 @@ module arn_sch_gate_entry
   // The offset from a cycle's start up to which its entries may be sent,
   // PLAN_LEAD after the time. It is used two cycles after the cycle is
   // prepared, once the pipeline holds its start.
+  //
+  // The reach is extended by HOLD_ADVANCE, up to HOLD_LEAD, because the list
+  // hold of an entry can only act once the entry is in the queue. The cap
+  // keeps every entry sent ahead of a change that becomes pending later,
+  // which lies at least 602 ns ahead.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      lead_q         <= 16'(PLAN_LEAD);
       horizon_part_q <= '0;
       horizon_q      <= '0;
       reach_part_q   <= '0;
       reach_q        <= '0;
       slot_age_q     <= '0;
     end else begin
-      horizon_part_q <= time_add_start(now, NS_W'(PLAN_LEAD));
+      lead_q         <= 16'(PLAN_LEAD) + ((gate_entry_hold_advance > 16'(HOLD_LEAD)) ? 16'(HOLD_LEAD)
+                                                                                     : gate_entry_hold_advance);
+      horizon_part_q <= time_add_start(now, NS_W'(lead_q));
       horizon_q      <= time_add_finish(horizon_part_q);
       for (int s = 0; s < 2; s++) begin
         reach_part_q[s] <= diff_start(horizon_q, cycle_entry_slot[s].start);

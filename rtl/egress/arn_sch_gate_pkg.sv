@@ -12,6 +12,7 @@ package arn_sch_gate_pkg;
   // ---------------------------------------------------------------------------
   localparam int OFF_W       = 34;                             // signed offset from a cycle start, ns
   localparam int PLAN_LEAD   = 256;                            // ns of events prepared ahead
+  localparam int HOLD_LEAD   = 320;                            // ns of HOLD_ADVANCE added to the entry reach
   localparam int QUEUE_DEPTH = 3;
   localparam int RING        = QUEUE_DEPTH + 1;                // with the event that fired last
   localparam int RING_W      = $clog2(RING);
