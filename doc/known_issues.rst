@@ -322,11 +322,15 @@ not fixed.
   256 ns before that cycle's start) and while the list resynchronises. The
   unit case checks the limit at 20 ns either side, and ``gate_config_change``
   at 60 ns either side.
-* The list hold looks only at the next event. When ``HOLD_ADVANCE`` is
-  longer than the entry before it, the hold acts in the cycle after that
-  entry takes effect. The list hold does not follow addFragSize, so
-  ``HOLD_ADVANCE`` must grow by 102.4 ns for each addFragSize step
-  (Egress Scheduler, section 7.1).
+* The list hold of an entry acts only once the entry is in the gate event
+  queue, which entries reach 256 ns plus ``HOLD_ADVANCE`` (at most 320 ns)
+  ahead of their start. With ``HOLD_ADVANCE`` over about 550 ns, or longer
+  than the entry before it, or over 256 ns for an entry that starts less
+  than ``HOLD_ADVANCE`` less 256 ns after its cycle start, the hold rises
+  late. The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must
+  grow by 102.4 ns for each addFragSize step (Egress Scheduler, section
+  7.1). The early entry reach was checked in ``unit-sched`` and
+  ``preempt_frag_size``, not in the gate proof or in synthesis.
 * A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
   event in force and up to three queued events keep the old value.
 * After a port or core reset, a preemptable frame picked before the flush
