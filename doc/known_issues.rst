@@ -330,7 +330,7 @@ not fixed.
   late. The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must
   grow by 102.4 ns for each addFragSize step (Egress Scheduler, section
   7.1). The early entry reach was checked in ``unit-sched`` and
-  ``preempt_frag_size``, not in the gate proof or in synthesis.
+  ``preempt_frag_size``, not in the gate proof.
 * A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
   event in force and up to three queued events keep the old value.
 * After a port or core reset, a preemptable frame picked before the flush
@@ -352,9 +352,9 @@ not fixed.
   time base are not tested with the gate engine.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
-* The scheduler meets the core clock by only 6 ps on register paths, on
-  the guard hold path from the frame FIFO's write pointer to the remainder
-  register (``syn/synth.sh -b default arn_egress_scheduler``).
+* The scheduler meets the core clock by only 40 ps on register paths, on
+  the gate engine path from ``near_part_q`` to ``gate_sel_open_ns``
+  (``syn/synth.sh -b default arn_egress_scheduler``).
 
 4.6 Management, statistics and editor
 -------------------------------------

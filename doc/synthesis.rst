@@ -136,7 +136,7 @@ Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII 
 ``arn_mgmt``               62607     8584    21 941          375          -          -          again
 ``arn_egress_editor``      40947     5569     0 826          1067         -          -          again
 ``arn_time_base``          15119     2200     0 796          738          -          -          again
-``arn_egress_scheduler``  144626    19689     4 6            65           -          -          again
+``arn_egress_scheduler``  145655    19812     4 40           72           -          -          again
 ``arn_psfp``               73547    10433     8 52           209          -          -          again
 ``arn_frer``               13550     1746     3 726          56           -          -          full
 ======================== ======= ======== ===== ============ ============ ========== ========== =======
@@ -148,9 +148,9 @@ reads, so ``arn_mgmt`` has 21 RAMs. The forwarding unit grew by the learn
 queue of the FDB (32 entries with their bucket hints).
 The scheduler grew by about 37,000 cells with the pipelined gate engine (a
 cycle planner, an entry prefetch one entry a cycle, a queue of upcoming
-events and an output stage), and its worst register path now runs in the
-guard hold, from the frame FIFO's write pointer to the remainder register
-(``syn/synth.sh -b default arn_egress_scheduler``).
+events and an output stage). Its worst register path runs in the gate
+engine, from ``near_part_q`` to the open time of the output stage
+(``gate_sel_open_ns``, ``syn/synth.sh -b default arn_egress_scheduler``).
 
 The small build (``make synth-small``) was run in full after those changes,
 before the ended count of the port MAC's progress report and the pipelined
