@@ -113,13 +113,15 @@ below.
   that path is derived only. The scheduler latency probe cannot see
   ``TX_ENABLE``, so frames held by a cleared ``TX_ENABLE`` are reported as
   late and fail a run only with ``+sch_latency``.
-* CI on eight cores exceeds its ten-minute aim. ``make -k -j8 long-first
-  lint test elab mutants`` on a clean clone took 1,559 s on an otherwise
-  idle machine, package installs not included. The critical path is the
-  twelve-port model: ``top-build-large`` took 562 s and
-  ``top-large.stream_fill`` 388 s. The forwarding testbench now compiles
-  its hash and stream search functions out of line, which halved the wall
-  time of ``make unit-fwd`` on a loaded machine (901 s to 461 s).
+* CI on eight cores exceeds its ten-minute aim. ``.ci/run`` on a clean
+  clone with an empty home took 28.0 minutes, package installs included,
+  and its checks ran for 1,676 s (``make -k -j8 checks``, with one
+  single-threaded synthesis run beside it). The longest checks were the
+  builds of the twelve-port and default models (672 s each) and
+  ``top-large.stream_fill`` (413 s). Each top-level build now compiles its
+  model in as many files as it has jobs, and the top-level builds, the
+  units and the mutant rows run as separate makes that share the job
+  slots.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
   seen, and it steps only gates with running lists (no pending change, no
@@ -329,7 +331,7 @@ not fixed.
   than ``HOLD_ADVANCE`` less 256 ns after its cycle start, the hold rises
   late. The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must
   grow by 102.4 ns for each addFragSize step (Egress Scheduler, section
-  7.1). The early entry reach was checked in ``unit-sched`` and
+  7.1). The early entry reach was checked in ``make unit-sched`` and
   ``preempt_frag_size``, not in the gate proof.
 * A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
   event in force and up to three queued events keep the old value.
@@ -372,7 +374,7 @@ not fixed.
 * Window reads of each directly fed statistics bank use a second copy of
   its counters, which doubles those banks' RAM (544,448 bits and 8 RAMs more
   in the default build).
-* ``unit-mgmt`` builds with ``NUM_STREAMS`` at 1,000 so that handles past
+* ``make unit-mgmt`` builds with ``NUM_STREAMS`` at 1,000 so that handles past
   the table can be driven, so the power-of-two stream bank of the shipped
   builds is tested only at the top level. All assertions are off for the
   400 cycles of that case, and the checker is judged through its flag.
@@ -414,7 +416,7 @@ not fixed.
   express path, and check cuts against conservative bounds, so a cut one
   8-byte step late can go unseen. ``preempt_frag_size`` never closes the
   preemptable gate, so the guard hold with addFragSize above 0 against a
-  close is exercised only in ``unit-sched``. The floods are bounded bursts,
+  close is exercised only in ``make unit-sched``. The floods are bounded bursts,
   and only seed 1 and egress port 5 are run.
 * ``psfp_meter_rates`` knows the meter time of a frame only to within 8
   cycles from the pins (16 in its three-port cases), so its frame sizes are
