@@ -10,7 +10,7 @@ module arn_bm_admission
   input  logic                                   rst_n,
 
   // writes and completion
-  input  logic                                   fwd_bm_wr_valid,
+  input  logic                                   write_adm_stored,
   input  chan_t                                  fwd_bm_wr_chan,
   input  logic                                   psfp_bm_rec_valid,
   input  frame_record_t                          psfp_bm_rec,
@@ -26,6 +26,8 @@ module arn_bm_admission
 
   // returns
   input  cell_count_t                            rel_adm_pending,
+  input  logic [NUM_CHANNELS-1:0]                rel_adm_segment,
+  input  logic                                   rel_adm_closed_full,
   input  cell_count_t                            ref_adm_deciding,
   input  logic                                   ref_adm_deciding_add,
   input  logic                                   ref_adm_uncharge_valid,
@@ -330,6 +332,16 @@ module arn_bm_admission
 
   assign space_kept = (valid_s2 && shared_any_s2) ? space_minus_q : space_base_q;
 
+  // Closed FIFO hold. A kept frame closes its channel's waiting segment one
+  // cycle after the decision, so a frame that may find one waiting then is
+  // refused while the closed FIFO of the release engine cannot take both
+  // that push and the one of the frame in stage 2.
+  logic close_hold;
+
+  assign close_hold = rel_adm_closed_full
+                   && (rel_adm_segment[rec_s1.channel]
+                       || (valid_s2 && (rec_s2.channel == rec_s1.channel)));
+
   always_comb begin
     for (int d = 0; d < NUM_DEST; d++) begin
       copy_result_t unshared;
@@ -347,7 +359,7 @@ module arn_bm_admission
           desc_reserve[d] = desc_reserve[d] | regs_adm_desc_reserve[d * NUM_CLASSES + c];
         end
       end
-      want[d] = valid_s1 && !rec_s1.drop && rec_s1.lookup.dest_mask[d]
+      want[d] = valid_s1 && !rec_s1.drop && rec_s1.lookup.dest_mask[d] && !close_hold
              && ((qm_bm_class_room & class_hot_s1) != '0);
       same_queue[d] = valid_s2 && admit_s2[d] && ((class_hot_s2 & class_hot_s1) != '0);
       result[KEPT][d] = decide(want[d], rec_s1.cells, bound_s1, copies_s1, live_count[d],
@@ -589,7 +601,7 @@ module arn_bm_admission
     logic write_hit;
     logic done_hit;
 
-    assign write_hit = fwd_bm_wr_valid && (fwd_bm_wr_chan == chan_t'(c));
+    assign write_hit = write_adm_stored && (fwd_bm_wr_chan == chan_t'(c));
     assign done_hit  = valid_s2 && (rec_s2.channel == chan_t'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -103,3 +103,28 @@ bind arn_bm_refcount arn_bm_refcount_checker u_refcount_checker (
   .decided             (decided),
   .deciding_q          (deciding_q)
 );
+
+bind arn_buffer_manager arn_bm_owner_checker u_owner_checker (
+  .clk                (core_clk),
+  .rst_n              (core_rst_n),
+  .bm_init_done       (bm_init_done),
+  .alloc_stack_pop    (alloc_stack_pop),
+  .stack_alloc_index  (stack_alloc_index),
+  .stack_free_count   (stack_free_count),
+  .write_ram_valid_s1 (write_ram_valid_s1),
+  .write_ram_cell_s1  (write_ram_cell_s1),
+  .write_ram_next_s1  (write_ram_next_s1),
+  .adm_rel_valid      (adm_rel_valid),
+  .adm_rel_release    (adm_rel_release),
+  .adm_rel_req        (adm_rel_req),
+  .bm_frer_frame      (bm_frer_frame),
+  .rd_ram_valid       (rd_ram_valid),
+  .rd_ram_cell        (rd_ram_cell),
+  .rd_ref_valid       (rd_ref_valid),
+  .rd_ref_op          (rd_ref_op),
+  .rd_stack_push      (rd_stack_push),
+  .rd_stack_cell      (rd_stack_cell),
+  .rel_stack_push     (rel_stack_push),
+  .rel_stack_cell0    (rel_stack_cell0),
+  .rel_stack_cell1    (rel_stack_cell1)
+);

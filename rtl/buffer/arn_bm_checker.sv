@@ -184,11 +184,11 @@ module arn_bm_checker
 
   a_record_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psfp_bm_rec_valid |-> psfp_bm_rec.cells != '0);
+    psfp_bm_rec_valid && !psfp_bm_rec.drop |-> psfp_bm_rec.cells != '0);
 
-  a_release_not_empty :
+  a_kept_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adm_rel_valid && adm_rel_release |-> adm_rel_req.cells != '0);
+    adm_rel_valid && !adm_rel_release |-> adm_rel_req.cells != '0);
 
   a_refund_with_frame :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,6 +37,11 @@ module arn_bm_refcount_checker
     dec_valid_s1 && dec_read_s1 |-> remaining != '0)
   else $error("decrement of a reference count that was never set");
 
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s1 && dec_read_s1 |-> remaining <= copy_count_t'(NUM_DEST))
+  else $error("reference count %0d above the number of destinations", remaining);
+
   a_deciding_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
     !op_valid && !dec_valid_s1 && !uncharge_deciding_q && !decided |-> deciding_q == '0)

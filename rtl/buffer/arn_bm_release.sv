@@ -29,6 +29,10 @@ module arn_bm_release
   output cell_addr_t           rel_stack_cell0,
   output cell_addr_t           rel_stack_cell1,
 
+  // closed FIFO room, for admission
+  output logic [NUM_CHANNELS-1:0] rel_adm_segment,
+  output logic                 rel_adm_closed_full,
+
   // status
   output cell_count_t          rel_adm_pending,
   output logic                 rel_regs_busy
@@ -37,6 +41,7 @@ module arn_bm_release
   localparam int SLOT_W = $clog2(RELEASE_SLOTS);
 
   localparam int CHAN_COUNT_W = $clog2(RELEASE_SLOTS + 1);
+  localparam int CLOSED_LW    = $clog2(RELEASE_A_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Channel segments
@@ -55,7 +60,9 @@ module arn_bm_release
   chan_t                    seg_pick;
   logic                     load_segment;
 
-  assign released = adm_rel_valid && adm_rel_release;
+  // A frame cut at its first word has no cell, and its head is the head of
+  // the channel's next frame, so it leaves the segment as it is.
+  assign released = adm_rel_valid && adm_rel_release && (adm_rel_req.cells != '0);
   assign kept     = adm_rel_valid && !adm_rel_release;
   assign close    = kept && seg_valid_q[adm_rel_chan];
 
@@ -88,14 +95,16 @@ module arn_bm_release
   // ---------------------------------------------------------------------------
   // Request FIFOs
   // ---------------------------------------------------------------------------
-  // The FIFO ready and level outputs are only looked at by the bound
-  // checker. The copy FIFO is guarded by the reader's credits.
+  // The FIFO ready outputs are only looked at by the bound checker. The
+  // copy FIFO is guarded by the reader's credits, the closed FIFO by
+  // admission, which refuses a frame that could close a segment while the
+  // FIFO has one entry left.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          closed_fifo_ready;
   logic          copy_fifo_ready;
-  logic [$clog2(RELEASE_A_DEPTH+1)-1:0] closed_fifo_level;
   logic [$clog2(RELEASE_B_DEPTH+1)-1:0] copy_fifo_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CLOSED_LW-1:0] closed_fifo_level;
   logic          closed_fifo_valid;
   logic          closed_fifo_pop;
   release_req_t  closed_fifo_req;
@@ -134,6 +143,8 @@ module arn_bm_release
   );
 
   assign rel_rd_credit_return = copy_fifo_pop;
+  assign rel_adm_segment      = seg_valid_q;
+  assign rel_adm_closed_full  = closed_fifo_level >= CLOSED_LW'(RELEASE_A_DEPTH - 1);
 
   // ---------------------------------------------------------------------------
   // Chain slots

@@ -18,12 +18,14 @@ module arn_bm_write
   // ingress writes
   input  logic                              fwd_bm_wr_valid,
   input  chan_t                             fwd_bm_wr_chan,
-  // Only the data is stored, because the reader rebuilds the framing from
-  // the frame length.
+  // Only the data and the start flag are used, because the reader rebuilds
+  // the framing from the frame length.
   /* verilator lint_off UNUSEDSIGNAL */
   input  chan_word_t                        fwd_bm_wr_word,
   /* verilator lint_on UNUSEDSIGNAL */
   output cell_addr_t                        bm_fwd_wr_cell,
+  output logic                              bm_fwd_wr_cut,
+  output logic                              write_adm_stored,
 
   // free stacks
   output logic       [NUM_BANKS-1:0]        alloc_stack_pop,
@@ -55,6 +57,9 @@ module arn_bm_write
   logic                  pop;
   chan_t                 pop_chan;
   cell_addr_t            pop_cell;
+  logic [NUM_CHANNELS-1:0] cut_q;
+  logic                  cut;
+  logic                  stored;
 
   // ---------------------------------------------------------------------------
   // Init sequence
@@ -138,9 +143,31 @@ module arn_bm_write
   end
 
   // ---------------------------------------------------------------------------
+  // Frame cut
+  // ---------------------------------------------------------------------------
+  // A write that finds no cell to take is not stored, and neither is any
+  // later word of its frame. The channel keeps its pre-allocated cell, so
+  // the stored part of the frame still links to the head of the next frame.
+  assign cut    = fwd_bm_wr_valid
+               && (!alloc_ok_q || (cut_q[fwd_bm_wr_chan] && !fwd_bm_wr_word.start));
+  assign stored = fwd_bm_wr_valid && !cut;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      if (fwd_bm_wr_valid) begin
+        cut_q[fwd_bm_wr_chan] <= cut;
+      end
+    end
+  end
+
+  assign write_adm_stored = stored;
+
+  // ---------------------------------------------------------------------------
   // Pre-allocated cells
   // ---------------------------------------------------------------------------
-  assign pop      = fwd_bm_wr_valid
+  assign pop      = stored
                  || ((init_state_q == INIT_ALLOC) && stack_init_done && alloc_ok_q);
   assign pop_chan = fwd_bm_wr_valid ? fwd_bm_wr_chan : chan_t'(init_count_q);
   assign pop_cell = '{index: stack_alloc_index[alloc_bank_q], bank: alloc_bank_q};
@@ -165,13 +192,19 @@ module arn_bm_write
   // ---------------------------------------------------------------------------
   // Write stage
   // ---------------------------------------------------------------------------
+  // The cell is returned for a cut write too, because the head of a frame
+  // cut at its first word is the head of the channel's next frame.
+  logic write_cut_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ram_valid_s1 <= 1'b0;
+      write_cut_s1       <= 1'b0;
       write_ram_cell_s1  <= '0;
       write_ram_next_s1  <= '0;
     end else begin
-      write_ram_valid_s1 <= fwd_bm_wr_valid;
+      write_ram_valid_s1 <= stored;
+      write_cut_s1       <= cut;
       if (fwd_bm_wr_valid) begin
         write_ram_cell_s1 <= prealloc_q[fwd_bm_wr_chan];
         write_ram_next_s1 <= pop_cell;
@@ -180,11 +213,12 @@ module arn_bm_write
   end
 
   always_ff @(posedge clk) begin
-    if (fwd_bm_wr_valid) begin
+    if (stored) begin
       write_ram_data_s1 <= fwd_bm_wr_word.data;
     end
   end
 
   assign bm_fwd_wr_cell = write_ram_cell_s1;
+  assign bm_fwd_wr_cut  = write_cut_s1;
 
 endmodule

@@ -15,6 +15,7 @@ module arn_buffer_manager
   input  chan_t                              fwd_bm_wr_chan,
   input  chan_word_t                         fwd_bm_wr_word,
   output cell_addr_t                         bm_fwd_wr_cell,
+  output logic                               bm_fwd_wr_cut,
   input  logic                               psfp_bm_rec_valid,
   input  frame_record_t                      psfp_bm_rec,
   output logic                               bm_frer_frame_valid,
@@ -57,6 +58,7 @@ module arn_buffer_manager
   logic [NUM_BANKS-1:0]              stack_alloc_ready;
   cell_count_t [NUM_BANKS-1:0]       stack_free_count;
 
+  logic                              write_adm_stored;
   logic                              write_ram_valid_s1;
   cell_addr_t                        write_ram_cell_s1;
   cell_addr_t                        write_ram_next_s1;
@@ -98,6 +100,8 @@ module arn_buffer_manager
   copy_count_t                       adm_ref_copies;
 
   cell_count_t                       rel_adm_pending;
+  logic [NUM_CHANNELS-1:0]           rel_adm_segment;
+  logic                              rel_adm_closed_full;
   logic                              rel_regs_busy;
 
   cell_count_t [NUM_QUEUES-1:0]      regs_adm_cell_reserve;
@@ -128,6 +132,8 @@ module arn_buffer_manager
     .fwd_bm_wr_chan     (fwd_bm_wr_chan),
     .fwd_bm_wr_word     (fwd_bm_wr_word),
     .bm_fwd_wr_cell     (bm_fwd_wr_cell),
+    .bm_fwd_wr_cut      (bm_fwd_wr_cut),
+    .write_adm_stored   (write_adm_stored),
     .alloc_stack_pop    (alloc_stack_pop),
     .stack_alloc_index  (stack_alloc_index),
     .stack_alloc_ready  (stack_alloc_ready),
@@ -199,7 +205,7 @@ module arn_buffer_manager
   arn_bm_admission u_admission (
     .clk                       (core_clk),
     .rst_n                     (core_rst_n),
-    .fwd_bm_wr_valid           (fwd_bm_wr_valid),
+    .write_adm_stored          (write_adm_stored),
     .fwd_bm_wr_chan            (fwd_bm_wr_chan),
     .psfp_bm_rec_valid         (psfp_bm_rec_valid),
     .psfp_bm_rec               (psfp_bm_rec),
@@ -211,6 +217,8 @@ module arn_buffer_manager
     .regs_adm_pool             (regs_adm_pool),
     .regs_adm_desc_pool        (regs_adm_desc_pool),
     .rel_adm_pending           (rel_adm_pending),
+    .rel_adm_segment           (rel_adm_segment),
+    .rel_adm_closed_full       (rel_adm_closed_full),
     .ref_adm_deciding          (ref_adm_deciding),
     .ref_adm_deciding_add      (ref_adm_deciding_add),
     .ref_adm_uncharge_valid    (ref_adm_uncharge_valid),
@@ -278,6 +286,8 @@ module arn_buffer_manager
     .rel_stack_push       (rel_stack_push),
     .rel_stack_cell0      (rel_stack_cell0),
     .rel_stack_cell1      (rel_stack_cell1),
+    .rel_adm_segment      (rel_adm_segment),
+    .rel_adm_closed_full  (rel_adm_closed_full),
     .rel_adm_pending      (rel_adm_pending),
     .rel_regs_busy        (rel_regs_busy)
   );

@@ -36,6 +36,8 @@ module tb_bm;
   localparam int LINE_PERIOD    = 6;
   localparam int OVERLOAD_LIMIT = 5;
   localparam int START_WORDS    = 4;
+  // release engine closed-segment FIFO, held by admission one entry early
+  localparam int CLOSED_DEPTH   = 32;
 
   localparam int ADDR_STATUS           = 'h000;
   localparam int ADDR_THRESHOLD_SHIFT  = 'h004;
@@ -68,7 +70,11 @@ module tb_bm;
     MODE_TIGHT,
     MODE_EXHAUST,
     MODE_DROP_MIX,
-    MODE_REFUND
+    MODE_REFUND,
+    MODE_ALTERNATE,
+    MODE_LAST_CELLS,
+    MODE_LOWER,
+    MODE_MULTICAST_FULL
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -81,6 +87,7 @@ module tb_bm;
   chan_t                              fwd_bm_wr_chan;
   chan_word_t                         fwd_bm_wr_word;
   cell_addr_t                         bm_fwd_wr_cell;
+  logic                               bm_fwd_wr_cut;
   logic                               psfp_bm_rec_valid;
   frame_record_t                      psfp_bm_rec;
   logic                               bm_frer_frame_valid;
@@ -107,6 +114,7 @@ module tb_bm;
     .fwd_bm_wr_chan    (fwd_bm_wr_chan),
     .fwd_bm_wr_word    (fwd_bm_wr_word),
     .bm_fwd_wr_cell    (bm_fwd_wr_cell),
+    .bm_fwd_wr_cut     (bm_fwd_wr_cut),
     .psfp_bm_rec_valid  (psfp_bm_rec_valid),
     .psfp_bm_rec        (psfp_bm_rec),
     .bm_frer_frame_valid (bm_frer_frame_valid),
@@ -234,6 +242,17 @@ module tb_bm;
   int          last_refund_mask;
   int          drop_mix_count [NUM_CHANNELS];
 
+  // segments waiting at the release engine and its closed FIFO
+  bit          segment_model [NUM_CHANNELS];
+  int          closed_model;
+  int          closed_model_max;
+  int          close_holds;
+
+  // frames cut for lack of a cell
+  int          last_cells_frames;
+  int          cut_frames;
+  int          cut_words;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -311,6 +330,31 @@ module tb_bm;
         frame.length    = (drop_mix_count[channel] % 16 == 0) ? 1518 : 60;
         frame.drop      = (drop_mix_count[channel] % 5 != 0);
         frame.dest_mask = 1 << ((port_of_channel(channel) + 1) % NUM_DEST);
+      end
+      MODE_ALTERNATE: begin
+        // a long dropped frame, then kept and dropped short frames in turn,
+        // so long chains hold the slots while segments keep closing
+        drop_mix_count[channel]++;
+        frame.drop      = (drop_mix_count[channel] % 2 == 1);
+        frame.length    = (drop_mix_count[channel] % 32 == 1) ? 9000 : 60;
+        frame.dest_mask = 1 << ((port_of_channel(channel) + 1) % NUM_DEST);
+      end
+      MODE_LAST_CELLS: begin
+        // a jumbo frame to a queue, then at once a short one
+        frame.length    = (last_cells_frames == 0) ? 9000 : 60;
+        frame.dest_mask = 1 << 1;
+        frame.tclass    = 5;
+        last_cells_frames++;
+      end
+      MODE_MULTICAST_FULL: begin
+        frame.length    = $urandom_range(1518, 60);
+        frame.dest_mask = (1 << 1) | (1 << 2);
+        frame.tclass    = 4;
+      end
+      MODE_LOWER: begin
+        frame.length    = $urandom_range(200, 60);
+        frame.dest_mask = 1 << 3;
+        frame.tclass    = 6;
       end
       MODE_REFUND: begin
         frame.length    = 60;
@@ -399,6 +443,8 @@ module tb_bm;
   function automatic bit channel_writes(int channel);
     case (mode)
       MODE_BALANCE: return channel == 0;
+      MODE_LAST_CELLS: return (channel == 0) && (last_cells_frames < 2);
+      MODE_LOWER:   return channel == 0;
       MODE_LONG:    return (channel % 2 == 0) && (channel / 2 < 4) && (channel < CPU_CHANNEL);
       MODE_OVERLOAD: return (channel % 2 == 0) && (channel < CPU_CHANNEL);
       MODE_DR2: begin
@@ -433,9 +479,12 @@ module tb_bm;
       return;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      // the two frames of the last cells case run back to back on channel 0
+      if (mode == MODE_LAST_CELLS && writes_on && c != 0) continue;
       if (active[c] != null) begin
         candidates.push_back(c);
-      end else if (writes_on && !last_write_start && channel_writes(c)) begin
+      end else if (writes_on && channel_writes(c)
+                   && (!last_write_start || mode == MODE_LAST_CELLS)) begin
         candidates.push_back(c);
       end
     end
@@ -462,6 +511,11 @@ module tb_bm;
     fwd_bm_wr_word.data  = frame.data[frame.written];
     last_write_start     = (frame.written == 0);
     last_write_frame     = frame;
+    // with no cell freed, a write is cut once every cell is taken, and so
+    // is the rest of its frame
+    frame.expect_cut.push_back((mode == MODE_LAST_CELLS || mode == MODE_MULTICAST_FULL)
+                               && (owner.num() >= NUM_CELLS - NUM_CHANNELS
+                                   || (frame.written > 0 && frame.expect_cut[$])));
     frame.written++;
     words_written++;
     if (frame.written == frame.ncells) begin
@@ -472,13 +526,31 @@ module tb_bm;
   // The cell of the previous write, one cycle after it
   task automatic capture_cell(frame_c frame);
     int cell_index;
+    bit expect_cut;
     cell_index = int'(bm_fwd_wr_cell);
+    expect_cut = frame.expect_cut[frame.captured];
+    if (frame.captured == 0) frame.head = cell_index;
+    frame.captured++;
+    if (bm_fwd_wr_cut != expect_cut) begin
+      fail($sformatf("frame %0d (channel %0d, %0d bytes, mode %s) word %0d cut %0d, expected %0d",
+                     frame.id, frame.channel, frame.length, mode.name(), frame.captured - 1,
+                     bm_fwd_wr_cut, expect_cut));
+    end
+    // a cut word takes no cell, and the frame is dropped at its record
+    if (bm_fwd_wr_cut) begin
+      if (!frame.cut) cut_frames++;
+      cut_words++;
+      frame.cut  = 1'b1;
+      frame.drop = 1'b1;
+      if (frame.captured == frame.ncells) ready_records.push_back(frame);
+      return;
+    end
     if (owner.exists(cell_index)) begin
       fail($sformatf("cell %0h written while it belongs to frame %0d", cell_index, owner[cell_index].id));
     end
     owner[cell_index] = frame;
     frame.cells.push_back(cell_index);
-    if (frame.cells.size() == frame.ncells) begin
+    if (frame.captured == frame.ncells) begin
       ready_records.push_back(frame);
     end
   endtask
@@ -500,21 +572,26 @@ module tb_bm;
     // held records follow at the pace their frames were written, as
     // completion does
     if (mode == MODE_EXHAUST && step < next_record_step) return;
+    // no cell is freed while the last cells case still writes, so that
+    // every cut can be predicted
+    if ((mode == MODE_LAST_CELLS || mode == MODE_MULTICAST_FULL)
+        && (!writes_idle() || last_write_frame != null)) return;
     frame = ready_records.pop_front();
-    next_record_step = step + frame.ncells;
+    next_record_step = step + frame.cells.size();
     frame.recorded = 1'b1;
     psfp_bm_rec_valid                = 1'b1;
     psfp_bm_rec.channel              = chan_t'(frame.channel);
     psfp_bm_rec.ingress_port         = port_t'(port_of_channel(frame.channel));
-    psfp_bm_rec.head                 = cell_addr_t'(frame.cells[0]);
+    psfp_bm_rec.head                 = cell_addr_t'(frame.head);
     psfp_bm_rec.length               = frame_len_t'(frame.length);
-    psfp_bm_rec.cells                = cell_count_t'(frame.ncells);
+    psfp_bm_rec.cells                = cell_count_t'(frame.cells.size());
     psfp_bm_rec.timestamp            = timestamp_t'({$urandom, $urandom, $urandom});
     psfp_bm_rec.drop                 = frame.drop;
-    psfp_bm_rec.lookup.dest_mask     = port_mask_t'(frame.dest_mask);
+    psfp_bm_rec.lookup.dest_mask     = frame.cut ? '0 : port_mask_t'(frame.dest_mask);
     psfp_bm_rec.lookup.tclass        = tclass_t'(frame.tclass);
     psfp_bm_rec.lookup.vid           = 12'($urandom);
-    psfp_bm_rec.lookup.drop_reason   = frame.drop ? DROP_FILTER : DROP_NONE;
+    psfp_bm_rec.lookup.drop_reason   = frame.cut ? DROP_QUEUE_FULL
+                                     : frame.drop ? DROP_FILTER : DROP_NONE;
     psfp_bm_rec.ts_tag               = 8'($urandom);
     record_pipe.push_back(frame);
     record_pipe_step.push_back(step + 2);
@@ -571,6 +648,9 @@ module tb_bm;
       frer_bm_refund       = bm_frer_frame;
       refunds++;
     end
+    if (frame.close_hold && admit != 0) begin
+      fail($sformatf("frame %0d admitted while the closed FIFO had one entry left", frame.id));
+    end
     if ((admit & ~frame.dest_mask) != 0) fail("copy admitted outside the destination mask");
     if (frame.drop && admit != 0) fail("dropped frame admitted");
     refused = frame.drop ? 0 : (frame.dest_mask & ~admit);
@@ -607,7 +687,7 @@ module tb_bm;
         if (admitted) fail("copy admitted while its class had no room");
         continue;
       end
-      if (fits && !admitted) begin
+      if (fits && !admitted && !frame.close_hold) begin
         fail($sformatf("frame %0d copy to queue %0d refused within its reservation", frame.id, q));
       end
       if (admitted && (early_total[q] + frame.ncells > cell_reserve_model[q])) begin
@@ -653,7 +733,14 @@ module tb_bm;
       end
     end
     if (!frame.drop && admit != frame.dest_mask) frames_refused++;
-    if (admit == 0 || refunded) hand_to_release(frame.ncells, DROP_STEPS);
+    if (admit == 0 || refunded) hand_to_release(frame.cells.size(), DROP_STEPS);
+    // a released frame joins its channel's segment, a kept one closes it
+    if (admit == 0 || refunded) begin
+      if (frame.cells.size() != 0) segment_model[frame.channel] = 1'b1;
+    end else begin
+      if (segment_model[frame.channel]) closed_model++;
+      segment_model[frame.channel] = 1'b0;
+    end
     if (refunded) begin
       last_refund_step   = step;
       last_refund_cells  = frame.ncells;
@@ -941,6 +1028,38 @@ module tb_bm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Closed FIFO model
+  // ---------------------------------------------------------------------------
+  // The pushes come from the model's own segments. Segment loads and FIFO
+  // pops are timed by the engine's slots, so they are taken from the unit.
+  task automatic predict_close_hold();
+    frame_c deciding;
+    frame_c decided;
+    if (closed_model != int'(u_dut.u_release.closed_fifo_level)) begin
+      fail($sformatf("closed FIFO holds %0d segments, model %0d",
+                     u_dut.u_release.closed_fifo_level, closed_model));
+    end
+    if (closed_model > closed_model_max) closed_model_max = closed_model;
+    if (closed_model > CLOSED_DEPTH) fail("closed FIFO model past its depth");
+    deciding = null;
+    decided  = null;
+    foreach (record_pipe[i]) begin
+      if (record_pipe_step[i] == step + 1) deciding = record_pipe[i];
+      if (record_pipe_step[i] == step) decided = record_pipe[i];
+    end
+    if (deciding == null) return;
+    deciding.close_hold = (closed_model >= CLOSED_DEPTH - 1)
+                       && (segment_model[deciding.channel]
+                           || (decided != null && decided.channel == deciding.channel));
+    close_holds += deciding.close_hold;
+  endtask
+
+  task automatic watch_release_loads();
+    if (u_dut.u_release.load_segment) segment_model[int'(u_dut.u_release.seg_pick)] = 1'b0;
+    if (u_dut.u_release.closed_fifo_pop) closed_model--;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One cycle of the model, between clock edges
   // ---------------------------------------------------------------------------
   bit traffic_on;
@@ -954,7 +1073,9 @@ module tb_bm;
       frees_last_step = frees_this_step;
       frees_this_step = 0;
       if (last_write_frame != null) capture_cell(last_write_frame);
+      predict_close_hold();
       check_admission();
+      watch_release_loads();
       // a sole copy frees its cell in the cycle its word reaches the editor
       if (u_dut.rd_stack_push) check_free(u_dut.rd_stack_cell, 1'b1);
       check_word();
@@ -1254,6 +1375,10 @@ module tb_bm;
     run_drop_mix();
     check_quiet("drop mix");
 
+    // many channels alternating dropped and kept frames behind long chains
+    run_closed_limit();
+    check_quiet("closed limit");
+
     // FRER refunds of back-to-back frames to a queue with room for one
     run_refund();
     check_quiet("refund");
@@ -1334,6 +1459,19 @@ module tb_bm;
     // every cell taken by frames whose records are held back
     run_exhaustion();
     check_quiet("exhaustion");
+
+    // reservations lowered below the charges of a waiting queue
+    run_reservation_lower();
+    check_quiet("reservation lower");
+    set_reservation(queue_of(3, 6), CELL_RESERVE, DESC_RESERVE);
+
+    // a jumbo frame and the next frame of its channel at the last cells
+    run_last_cells();
+    check_quiet("last cells");
+
+    // multicast copies waiting while writes meet the last cell, then discards
+    run_multicast_full();
+    check_quiet("multicast full");
 
     // port lines that need more reads than the reader has
     run_overload();
@@ -1620,6 +1758,32 @@ module tb_bm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Closed FIFO at its limit
+  // ---------------------------------------------------------------------------
+  // Every channel alternates dropped and kept frames, each starting with a
+  // long dropped frame, so long chains hold the engine's slots while closed
+  // segments arrive at the full write rate. Admission must hold the FIFO
+  // one entry short of full by refusing the frames that could close one.
+  task automatic run_closed_limit();
+    mode = MODE_ALTERNATE;
+    default_controls();
+    job_percent     = 100;
+    discard_percent = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drain_percent[c]  = 100;
+      drop_mix_count[c] = 0;
+    end
+    close_holds      = 0;
+    closed_model_max = 0;
+    writes_on        = 1'b1;
+    run_steps(30000);
+    drain("closed limit");
+    $display("closed limit: %0d frames held, most closed segments waiting %0d", close_holds,
+             closed_model_max);
+    if (close_holds == 0) fail("closed FIFO never reached its limit");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Refund
   // ---------------------------------------------------------------------------
   // The shared pool is closed by large allowances and one queue reserves
@@ -1714,6 +1878,150 @@ module tb_bm;
     drain("exhaustion");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reservation lowered under traffic
+  // ---------------------------------------------------------------------------
+  // A closed queue holds copies charged to a reservation of 64 cells and 32
+  // descriptors. Both reservations are then lowered below the charges. The
+  // charges stay where they were made while the pool grows at once, and
+  // every count returns to zero as the queue drains.
+  task automatic run_reservation_lower();
+    int q;
+    int total;
+    int descs;
+    mode = MODE_LOWER;
+    default_controls();
+    q = queue_of(3, 6);
+    set_reservation(q, 64, 32);
+    closed[q]       = 1'b1;
+    discard_percent = 0;
+    writes_on       = 1'b1;
+    while (early_total[q] < 32) run_steps(1);
+    writes_on = 1'b0;
+    while (!writes_idle() || last_write_frame != null) run_steps(1);
+    run_steps(2);
+    while (!settled()) run_steps(1);
+    total = early_total[q];
+    descs = early_desc[q];
+    if (total > 64 || descs > 32) fail("reservation case charged the shared pool");
+    check_counters("reservation held");
+
+    // lower both reservations below the charges
+    reg_write(ADDR_QUEUE_INDEX, q);
+    reg_write(ADDR_QUEUE_CELL_RES, 8);
+    reg_write(ADDR_QUEUE_DESC_RES, 2);
+    pool_model  += 64 - 8;
+    dpool_model += 32 - 2;
+    expect_reg(ADDR_QUEUE_CELL_RUSED, total, "QUEUE_CELL_RESERVED_USED after the lowering");
+    expect_reg(ADDR_QUEUE_CELL_SUSED, 0, "QUEUE_CELL_SHARED_USED after the lowering");
+    expect_reg(ADDR_QUEUE_DESC_RUSED, descs, "QUEUE_DESC_RESERVED_USED after the lowering");
+    expect_reg(ADDR_QUEUE_DESC_SUSED, 0, "QUEUE_DESC_SHARED_USED after the lowering");
+    expect_reg(ADDR_SHARED_USED, 0, "SHARED_USED after the lowering");
+    expect_reg(ADDR_SHARED_POOL, pool_model, "SHARED_POOL after the lowering");
+    expect_reg(ADDR_DESC_POOL, dpool_model, "DESC_POOL after the lowering");
+    $display("reservation lower: %0d cells and %0d descriptors stay reserved over 8 and 2",
+             total, descs);
+
+    // the queue drains with the lowered reservation
+    drain("reservation lower");
+    cell_reserve_model[q] = 8;
+    desc_reserve_model[q] = 2;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Last cells
+  // ---------------------------------------------------------------------------
+  // Frames with held records take the buffer down to fewer cells than a
+  // jumbo frame needs. Channel 0 then writes a jumbo frame and at once a
+  // short frame. The jumbo frame is cut where the cells run out, the short
+  // one at its first word, and both are dropped at their records.
+  task automatic run_last_cells();
+    int     start_step;
+    frame_c jumbo;
+    frame_c next;
+    mode = MODE_EXHAUST;
+    default_controls();
+    sched_on     = 1'b0;
+    record_burst = NUM_CELLS;
+    writes_on    = 1'b1;
+    start_step   = step;
+    while (owner.num() < NUM_CELLS - NUM_CHANNELS - 100) begin
+      run_steps(1);
+      if (step - start_step > 4 * NUM_CELLS) fail("last cells case never filled the buffer");
+    end
+    cut_frames        = 0;
+    cut_words         = 0;
+    last_cells_frames = 0;
+    jumbo             = null;
+    next              = null;
+    mode              = MODE_LAST_CELLS;
+    while (last_cells_frames < 2 || active[0] != null) begin
+      run_steps(1);
+      if (last_cells_frames >= 1 && jumbo == null) jumbo = active[0];
+      if (last_cells_frames == 2 && next == null) next = active[0];
+      if (step - start_step > 8 * NUM_CELLS) fail("last cells frames never ended");
+    end
+    writes_on = 1'b0;
+    while (!writes_idle()) run_steps(1);
+    run_steps(4);
+    $display("last cells: %0d frames cut, %0d words cut, jumbo frame kept %0d of %0d cells",
+             cut_frames, cut_words, jumbo.cells.size(), jumbo.ncells);
+    if (!jumbo.cut || jumbo.cells.size() == 0) fail("jumbo frame not cut at the last cell");
+    if (!next.cut || next.cells.size() != 0) fail("next frame not cut at its first word");
+    if (next.head == jumbo.head) fail("next frame has the jumbo frame's head");
+    drain("last cells");
+    if (!jumbo.recorded || !next.recorded) fail("cut frames never recorded");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Multicast copies at the last cell
+  // ---------------------------------------------------------------------------
+  // Two closed queues reserve more cells than the buffer holds, and every
+  // frame is a copy to both. Writes with held records take the buffer to its
+  // last cell, the records then admit both copies of every whole frame, and
+  // a second burst of writes is cut while those copies wait. The queues then
+  // drain with half the jobs discarded, so copies are dropped while other
+  // copies of their frames are read.
+  task automatic run_multicast_full();
+    int q1;
+    int q2;
+    int copies_waiting;
+    int start_step;
+    mode = MODE_MULTICAST_FULL;
+    default_controls();
+    q1 = queue_of(1, 4);
+    q2 = queue_of(2, 4);
+    set_reservation(q1, NUM_CELLS, NUM_DESC);
+    set_reservation(q2, NUM_CELLS, NUM_DESC);
+    closed[q1]      = 1'b1;
+    closed[q2]      = 1'b1;
+    discard_percent = 0;
+    record_burst    = NUM_CELLS;
+    cut_frames      = 0;
+    cut_words       = 0;
+    start_step      = step;
+    for (int burst = 0; burst < 2; burst++) begin
+      int cut_before;
+      cut_before = cut_frames;
+      writes_on  = 1'b1;
+      while (cut_frames < cut_before + 4) begin
+        run_steps(1);
+        if (step - start_step > 8 * NUM_CELLS) fail("multicast case never reached the last cell");
+      end
+      writes_on = 1'b0;
+      while (!writes_idle() || last_write_frame != null) run_steps(1);
+      while (!settled()) run_steps(1);
+      copies_waiting = queue_copies[q1].size() + queue_copies[q2].size();
+      $display("multicast full: burst %0d, %0d frames cut, %0d copies waiting, %0d cells taken",
+               burst, cut_frames, copies_waiting, owner.num());
+    end
+    if (copies_waiting == 0) fail("no multicast copy waited at the last cell");
+    discard_percent = 50;
+    drain("multicast full");
+    set_reservation(q1, CELL_RESERVE, DESC_RESERVE);
+    set_reservation(q2, CELL_RESERVE, DESC_RESERVE);
+  endtask
+
   // Nothing moving except frames parked on closed queues
   function automatic bit settled();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1799,6 +2107,8 @@ module tb_bm;
     shift_model = 0;
     pool_model  = POOL_RESET;
     dpool_model = DPOOL_RESET;
+    for (int c = 0; c < NUM_CHANNELS; c++) segment_model[c] = 1'b0;
+    closed_model = 0;
   endfunction
 
   task automatic run_reset_in_traffic();

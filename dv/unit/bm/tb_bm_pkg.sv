@@ -28,6 +28,11 @@ package tb_bm_pkg;
     int          admit_mask;
     int          copies_left;
     bit          recorded;
+    bit          close_hold;
+    int          captured;
+    int          head;
+    bit          cut;
+    bit          expect_cut [$];
   endclass
 
   // ---------------------------------------------------------------------------
