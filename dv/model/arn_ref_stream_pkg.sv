@@ -81,6 +81,11 @@ package arn_ref_stream_pkg;
     longint      slack;
     int          races;
 
+    // Latent-error accumulator, kept only while latent_enable is set
+    bit          latent_enable;
+    int          latent_paths;
+    longint      latent_accumulator;
+
     // Timeout due at a decision cycle, applied before the frame
     function void expire(longint cycle);
       if (!armed) return;
@@ -119,6 +124,7 @@ package arn_ref_stream_pkg;
         history   = 64'h1;
         take_any  = 0;
         counters[FRER_PASSED]++;
+        if (latent_enable) latent_accumulator += latent_paths - 1;
         return 1;
       end
       delta = int'(16'(number - recov_seq));
@@ -130,11 +136,13 @@ package arn_ref_stream_pkg;
       if (delta <= 0) begin
         if (history[-delta]) begin
           counters[FRER_DISCARDED]++;
+          if (latent_enable) latent_accumulator -= 1;
           return 0;
         end
         history[-delta] = 1'b1;
         counters[FRER_PASSED]++;
         counters[FRER_OUT_OF_ORDER]++;
+        if (latent_enable) latent_accumulator += latent_paths - 1;
         return 1;
       end
       for (int k = history_length - delta; k < history_length; k++) begin
@@ -145,6 +153,7 @@ package arn_ref_stream_pkg;
       for (int k = history_length; k < 64; k++) history[k] = 1'b0;
       recov_seq = number;
       counters[FRER_PASSED]++;
+      if (latent_enable) latent_accumulator += latent_paths - 1;
       return 1;
     endfunction
   endclass

@@ -34,6 +34,7 @@ module arn_forward
   output chan_t                              fwd_bm_wr_chan,
   output chan_word_t                         fwd_bm_wr_word,
   input  cell_addr_t                         bm_fwd_wr_cell,
+  input  logic                               bm_fwd_wr_cut,
   output logic                               fwd_psfp_rec_valid,
   output frame_record_t                      fwd_psfp_rec,
 
@@ -88,6 +89,11 @@ module arn_forward
   cell_addr_t                 lkp_head_s5;
   cell_addr_t                 lkp_head_s6;
   cell_addr_t                 lkp_head_s7;
+  logic                       lkp_cut_s3;
+  logic                       lkp_cut_s4;
+  logic                       lkp_cut_s5;
+  logic                       lkp_cut_s6;
+  logic                       lkp_cut_s7;
   vlan_entry_t                vlan_lkp_entry_s3;
   vlan_entry_t                lkp_vlan_s4;
   vlan_entry_t                lkp_vlan_s5;
@@ -359,6 +365,7 @@ module arn_forward
   always_ff @(posedge core_clk) begin
     if (prs_valid_s2) begin
       lkp_word_s3 <= prs_word_s2;
+      lkp_cut_s3  <= bm_fwd_wr_cut;
     end
     if (prs_lookup_s2) begin
       lkp_parse_s3 <= prs_parse_s2;
@@ -366,6 +373,7 @@ module arn_forward
     end
     if (lkp_valid_s3) begin
       lkp_word_s4 <= lkp_word_s3;
+      lkp_cut_s4  <= lkp_cut_s3;
     end
     if (lkp_valid_s3 && lkp_word_s3.start) begin
       lkp_parse_s4 <= lkp_parse_s3;
@@ -374,6 +382,7 @@ module arn_forward
     end
     if (lkp_valid_s4) begin
       lkp_word_s5 <= lkp_word_s4;
+      lkp_cut_s5  <= lkp_cut_s4;
     end
     if (lkp_valid_s4 && lkp_word_s4.start) begin
       lkp_parse_s5 <= lkp_parse_s4;
@@ -382,6 +391,7 @@ module arn_forward
     end
     if (lkp_valid_s5) begin
       lkp_word_s6 <= lkp_word_s5;
+      lkp_cut_s6  <= lkp_cut_s5;
     end
     if (lkp_valid_s4 && lkp_word_s4.start) begin
       lkp_sid_handle_s5 <= sid_lkp_handle_s4;
@@ -393,6 +403,7 @@ module arn_forward
     end
     if (lkp_valid_s6) begin
       lkp_word_s7 <= lkp_word_s6;
+      lkp_cut_s7  <= lkp_cut_s6;
     end
     if (lkp_valid_s6 && lkp_word_s6.start) begin
       lkp_result_s7 <= lkp_result_s6;
@@ -535,6 +546,7 @@ module arn_forward
     .lkp_word_s7         (lkp_word_s7),
     .lkp_result_s7       (lkp_result_s7),
     .lkp_head_s7         (lkp_head_s7),
+    .lkp_cut_s7          (lkp_cut_s7),
     .lkp_stream_s7       (lkp_stream_merged_s7),
     .fwd_psfp_rec_valid  (fwd_psfp_rec_valid),
     .fwd_psfp_rec        (fwd_psfp_rec),

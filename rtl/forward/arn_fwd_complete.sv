@@ -14,6 +14,7 @@ module arn_fwd_complete
   input  pipe_word_t    lkp_word_s7,
   input  fwd_result_t   lkp_result_s7,
   input  cell_addr_t    lkp_head_s7,
+  input  logic          lkp_cut_s7,
   input  stream_result_t lkp_stream_s7,
 
   output logic          fwd_psfp_rec_valid,
@@ -32,6 +33,7 @@ module arn_fwd_complete
   frame_len_t  [NUM_CHANNELS-1:0] length_q;
   cell_count_t [NUM_CHANNELS-1:0] cells_q;
   cell_addr_t  [NUM_CHANNELS-1:0] head_q;
+  logic        [NUM_CHANNELS-1:0] cut_q;
   fwd_result_t [NUM_CHANNELS-1:0] result_q;
   stream_result_t [NUM_CHANNELS-1:0] stream_q;
 
@@ -43,6 +45,7 @@ module arn_fwd_complete
   stream_result_t stream;
   frame_len_t  length;
   cell_count_t cells;
+  logic        cut;
   logic [LEN_W:0] length_sum;
 
   assign channel = lkp_word_s7.channel;
@@ -51,25 +54,29 @@ module arn_fwd_complete
     if (lkp_word_s7.start) begin
       base_length = '0;
       base_cells  = '0;
+      cut         = lkp_cut_s7;
       head        = lkp_head_s7;
       result      = lkp_result_s7;
       stream      = lkp_stream_s7;
     end else begin
       base_length = length_q[channel];
       base_cells  = cells_q[channel];
+      cut         = cut_q[channel] || lkp_cut_s7;
       head        = head_q[channel];
       result      = result_q[channel];
       stream      = stream_q[channel];
     end
     length_sum = {1'b0, base_length} + (LEN_W + 1)'(lkp_word_s7.bytes);
     length     = length_sum[LEN_W] ? LEN_MAX : length_sum[LEN_W-1:0];
-    cells      = base_cells + 1'b1;
+    // A word that the buffer manager cut is not part of the stored chain.
+    cells      = base_cells + cell_count_t'(!lkp_cut_s7);
   end
 
   always_ff @(posedge core_clk) begin
     if (lkp_valid_s7 && !lkp_word_s7.last) begin
       length_q[channel] <= length;
       cells_q[channel]  <= cells;
+      cut_q[channel]    <= cut;
     end
     if (lkp_valid_s7 && lkp_word_s7.start && !lkp_word_s7.last) begin
       head_q[channel]   <= lkp_head_s7;
@@ -93,7 +100,9 @@ module arn_fwd_complete
 
   assign complete    = lkp_valid_s7 && lkp_word_s7.last;
   assign rx_bad      = lkp_word_s7.error != RX_OK;
-  assign drop_reason = rx_bad ? DROP_RX_ERROR : result.drop_reason;
+  assign drop_reason = rx_bad ? DROP_RX_ERROR
+                     : cut  ? DROP_QUEUE_FULL
+                     :        result.drop_reason;
   assign drop        = drop_reason != DROP_NONE;
   assign stat_bytes  = (length > LEN_MAX - 4) ? length : length + 4;
 

@@ -59,8 +59,7 @@ module arn_stream_id
   logic                        bank_q;
   sid_stash_t [1:0]            stash_q;
 
-  logic      [SID_WAYS-1:0]    ram_rd_en;
-  ram_addr_t [SID_WAYS-1:0]    ram_rd_addr;
+  logic                        ram_rd_en;
   sid_row_t  [SID_WAYS-1:0]    ram_rd_data;
   logic      [SID_WAYS-1:0]    ram_wr_en;
   ram_addr_t [SID_WAYS-1:0]    ram_wr_addr;
@@ -94,36 +93,36 @@ module arn_stream_id
   // ---------------------------------------------------------------------------
   // Way RAMs, both banks in one, bank in the upper address bit
   // ---------------------------------------------------------------------------
+  // Lookups read the active bank in S2. Commands and the shadow copy use only
+  // the cycles without a lookup read, which come at least every other cycle.
+  assign engine_read = state_q == ST_READ && !prs_sid_valid_s2;
+  assign copy_read   = copy_active_q && !prs_sid_valid_s2;
+  assign ram_rd_en   = prs_sid_valid_s2 || engine_read || copy_read;
+
   for (genvar w = 0; w < SID_WAYS; w++) begin : g_way
+    ram_addr_t way_rd_addr;
+
+    always_comb begin
+      way_rd_addr = {bank_q, sid_hash(prs_sid_key_s2, w[0])};
+      if (engine_read) begin
+        way_rd_addr = {!bank_q, bucket_q[w]};
+      end else if (copy_read) begin
+        way_rd_addr = {bank_q, copy_index_q};
+      end
+    end
+
     arn_ram_1r1w #(
       .WIDTH (ROW_W),
       .DEPTH (RAM_DEPTH)
     ) u_ram (
       .clk     (core_clk),
-      .rd_en   (ram_rd_en[w]),
-      .rd_addr (ram_rd_addr[w]),
+      .rd_en   (ram_rd_en),
+      .rd_addr (way_rd_addr),
       .rd_data (ram_rd_data[w]),
       .wr_en   (ram_wr_en[w]),
       .wr_addr (ram_wr_addr[w]),
       .wr_data (ram_wr_data[w])
     );
-  end
-
-  // Lookups read the active bank in S2. Commands and the shadow copy use only
-  // the cycles without a lookup read, which come at least every other cycle.
-  assign engine_read = state_q == ST_READ && !prs_sid_valid_s2;
-  assign copy_read   = copy_active_q && !prs_sid_valid_s2;
-
-  always_comb begin
-    for (int w = 0; w < SID_WAYS; w++) begin
-      ram_rd_en[w]   = prs_sid_valid_s2 || engine_read || copy_read;
-      ram_rd_addr[w] = {bank_q, sid_hash(prs_sid_key_s2, w[0])};
-      if (engine_read) begin
-        ram_rd_addr[w] = {!bank_q, bucket_q[w]};
-      end else if (copy_read) begin
-        ram_rd_addr[w] = {bank_q, copy_index_q};
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------

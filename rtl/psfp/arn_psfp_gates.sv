@@ -198,8 +198,10 @@ module arn_psfp_gates
   assign query_held = view_rd_data.t_next == TIME_NEVER && !query_pend_q;
 
   always_comb begin
-    if (time_before(query_time_q, view_rd_data.t_prev)) begin
+    if (time_before(query_time_q, view_rd_data.t_older)) begin
       verdict_state = GATE_CLOSED;
+    end else if (time_before(query_time_q, view_rd_data.t_prev)) begin
+      verdict_state = view_rd_data.older;
     end else if (time_before(query_time_q, view_rd_data.t_cur)) begin
       verdict_state = view_rd_data.prev;
     end else if (time_before(query_time_q, view_rd_data.t_next)) begin
@@ -518,15 +520,20 @@ module arn_psfp_gates
       new_oper.cycle_time       = e4_pend_q.cycle_time;
       new_oper.view.ext         = e4_pend_q.cycle_ext;
       if (e4_restart_q) begin
-        new_oper.view.prev   = GATE_CLOSED;
-        new_oper.view.cur    = GATE_CLOSED;
-        new_oper.view.t_prev = '0;
-        new_oper.view.t_cur  = '0;
+        new_oper.view.older   = GATE_CLOSED;
+        new_oper.view.prev    = GATE_CLOSED;
+        new_oper.view.cur     = GATE_CLOSED;
+        new_oper.view.t_older = '0;
+        new_oper.view.t_prev  = '0;
+        new_oper.view.t_cur   = '0;
       end
     end else if (e4_rebase_q) begin
-      new_oper.view.t_prev = '0;
-      new_oper.view.t_cur  = '0;
+      new_oper.view.t_older = '0;
+      new_oper.view.t_prev  = '0;
+      new_oper.view.t_cur   = '0;
     end else if (e4_advance_q) begin
+      new_oper.view.older       = e4_oper_q.view.prev;
+      new_oper.view.t_older     = e4_oper_q.view.t_prev;
       new_oper.view.prev        = e4_oper_q.view.cur;
       new_oper.view.t_prev      = e4_oper_q.view.t_cur;
       new_oper.view.cur         = e4_oper_q.view.next;
@@ -552,9 +559,11 @@ module arn_psfp_gates
       oper_wr_en        = 1'b1;
       oper_wr_addr      = init_index_q;
       oper_wr_data      = '0;
-      oper_wr_data.view = '{prev:        GATE_OPEN,
+      oper_wr_data.view = '{older:       GATE_OPEN,
+                            prev:        GATE_OPEN,
                             cur:         GATE_OPEN,
                             next:        GATE_OPEN,
+                            t_older:     '0,
                             t_prev:      '0,
                             t_cur:       '0,
                             t_next:      TIME_NEVER,

@@ -39,10 +39,12 @@ package arn_psfp_pkg;
 
   // What a gate query sees
   typedef struct packed {
+    gate_state_t older;
     gate_state_t prev;
     gate_state_t cur;
     gate_state_t next;
-    timestamp_t  t_prev;                                    // start of prev, older stamps are stale
+    timestamp_t  t_older;                                   // start of older, earlier stamps are stale
+    timestamp_t  t_prev;
     timestamp_t  t_cur;
     timestamp_t  t_next;
     logic        change_next;                               // next starts a committed change

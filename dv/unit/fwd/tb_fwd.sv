@@ -126,6 +126,7 @@ module tb_fwd #(
     .fwd_bm_wr_chan     (fwd_bm_wr_chan),
     .fwd_bm_wr_word     (fwd_bm_wr_word),
     .bm_fwd_wr_cell     (bm_fwd_wr_cell),
+    .bm_fwd_wr_cut      (1'b0),
     .fwd_psfp_rec_valid   (fwd_psfp_rec_valid),
     .fwd_psfp_rec         (fwd_psfp_rec),
     .fwd_psfp_gate_query  (fwd_psfp_gate_query),

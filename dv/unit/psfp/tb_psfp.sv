@@ -41,7 +41,7 @@ module tb_psfp;
   localparam int     MIN_INTERVAL = 1000;
   localparam longint SEC          = 64'd1_000_000_000;
   localparam longint TIME_SEC     = 5;
-  localparam longint LAG_MAX      = 1000;
+  localparam longint LAG_MAX      = 2000;
   localparam longint WATCHDOG     = 4_000_000;
 
   // ---------------------------------------------------------------------------
@@ -1158,8 +1158,8 @@ module tb_psfp;
     $display("case step_long_cycle: done");
   endtask
 
-  // Stamps older than the lag bound are judged exactly or closed, and a stamp
-  // before the states kept is closed.
+  // Stamps up to two minimum intervals old are judged exactly, older ones
+  // exactly or closed, and a stamp before the states kept is closed.
   task automatic case_stale();
     bit          refused;
     longint      start;
@@ -1178,11 +1178,11 @@ module tb_psfp;
     for (int n = 0; n < 120; n++) begin
       longint t;
       t = now_ns() + $urandom_range(0, 2000);
-      if ($urandom_range(1)) begin
-        query_late(10, t, $urandom_range(LAG_MAX + 10, 4000));
-      end else begin
-        query(10, t);
-      end
+      case ($urandom_range(2))
+        0: query_late(10, t, $urandom_range(LAG_MAX + 10, 4000));
+        1: query_late(10, t, $urandom_range(LAG_MAX - 600, LAG_MAX));
+        default: query(10, t);
+      endcase
     end
     if (queries_loose_closed == closed_before) begin
       $fatal(1, "stale: no late stamp judged closed");

@@ -1,0 +1,2 @@
+arn_stream_lag_checker.sv
+arn_stream_lag_bind.sv
