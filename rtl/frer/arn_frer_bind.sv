@@ -7,6 +7,8 @@ bind arn_frer arn_frer_checker u_frer_checker (
   .core_rst_n           (core_rst_n),
   .frer_init_done       (frer_init_done),
   .lookahead_need       (lookahead_need),
+  .regs_cmd_valid       (regs_cmd_valid),
+  .cmd_issued_q         (cmd_issued_q),
   .op_d                 (op_d),
   .bm_frer_frame_valid  (bm_frer_frame_valid),
   .bm_frer_frame        (bm_frer_frame),

@@ -12,6 +12,8 @@ module arn_frer_checker
   input logic          core_rst_n,
   input logic          frer_init_done,
   input logic          lookahead_need,
+  input logic          regs_cmd_valid,
+  input logic          cmd_issued_q,
   input frer_op_t      op_d,
   input logic          bm_frer_frame_valid,
   input frame_record_t bm_frer_frame,
@@ -71,14 +73,57 @@ module arn_frer_checker
   else $error("frame counted in two outcomes");
 
   // ---------------------------------------------------------------------------
+  // Free slots
+  // ---------------------------------------------------------------------------
+  // Forwarding ends at most 2 x NUM_CHANNELS + 1 frames in consecutive cycles,
+  // so every window of SLOT_WINDOW cycles leaves one slot to commands and the
+  // sweep, and a command waits at most one window for its slot.
+  localparam int SLOT_WINDOW = 2 * NUM_CHANNELS + 2;
+  localparam int RUN_W       = $clog2(SLOT_WINDOW + 1);
+
+  logic [RUN_W-1:0] lookahead_run_q;
+  logic [RUN_W-1:0] command_wait_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lookahead_run_q <= '0;
+      command_wait_q  <= '0;
+    end else begin
+      if (!lookahead_need) begin
+        lookahead_run_q <= '0;
+      end else if (lookahead_run_q != RUN_W'(SLOT_WINDOW)) begin
+        lookahead_run_q <= lookahead_run_q + 1'b1;
+      end
+      if (!regs_cmd_valid || cmd_issued_q || !lookahead_need) begin
+        command_wait_q <= '0;
+      end else if (command_wait_q != RUN_W'(SLOT_WINDOW)) begin
+        command_wait_q <= command_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_free_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    lookahead_need |-> lookahead_run_q < RUN_W'(SLOT_WINDOW - 1))
+  else $error("lookaheads took %0d slots in a row", lookahead_run_q + 1);
+
+  a_command_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    command_wait_q < RUN_W'(SLOT_WINDOW))
+  else $error("register command waited %0d cycles for its slot", command_wait_q);
+
+  // ---------------------------------------------------------------------------
   // History rule
   // ---------------------------------------------------------------------------
   // Shadow of the numbers passed by each vector function since its last reset.
   // A number passed again while it lies within the history of the newest
   // number passed is a duplicate the history should have eliminated.
-  int unsigned epoch      [NUM_RECOVERY];
-  logic [15:0] newest     [NUM_RECOVERY];
-  int unsigned passed_in  [int unsigned];
+  int unsigned  epoch      [NUM_RECOVERY];
+  logic [15:0]  newest     [NUM_RECOVERY];
+  int unsigned  passed_in  [int unsigned];
+  logic         repeat_q;
+  recovery_id_t repeat_id_q;
+  logic [15:0]  repeat_seq_q;
 
   function automatic int unsigned key(recovery_id_t id, logic [15:0] seq);
     return {8'd0, 8'(id), 16'(seq)};
@@ -93,12 +138,14 @@ module arn_frer_checker
         newest[f] = '0;
       end
       passed_in.delete();
+      repeat_q <= 1'b0;
     end else begin
       logic [15:0]  seq;
       logic [15:0]  behind;
       int unsigned  run;
-      seq = bm_frer_frame.lookup.frer.rtag_seq;
-      run = epoch[decide_event.id];
+      seq      = bm_frer_frame.lookup.frer.rtag_seq;
+      run      = epoch[decide_event.id];
+      repeat_q <= 1'b0;
       if (decide_clear || (decide_event.valid && decide_event.reset)) begin
         run = run + 1;
       end
@@ -111,8 +158,9 @@ module arn_frer_checker
           if (passed_in.exists(key(decide_event.id, seq))
               && passed_in[key(decide_event.id, seq)] == run
               && behind < 16'(config_d.history_length)) begin
-            $error("function %0d passed sequence number %0d twice within its history",
-                   decide_event.id, seq);
+            repeat_q     <= 1'b1;
+            repeat_id_q  <= decide_event.id;
+            repeat_seq_q <= seq;
           end
           if (behind[15] && behind != 16'h8000) begin
             newest[decide_event.id] = seq;
@@ -124,6 +172,14 @@ module arn_frer_checker
     end
   end
   /* verilator lint_on BLKSEQ */
+
+  // Each sequence number passes at most once within its history, seen one
+  // cycle after the decision.
+  a_history_rule :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    !repeat_q)
+  else $error("function %0d passed sequence number %0d twice within its history", repeat_id_q,
+              repeat_seq_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

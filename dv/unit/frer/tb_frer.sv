@@ -10,6 +10,13 @@ module tb_frer;
   localparam int  ADMIT_DELAY   = 2;
   localparam int  SWEEP_BOUND   = 2 * NUM_RECOVERY + 64;
   localparam int  UNIT_SHIFT    = 10;
+  // Forwarding ends at most LOOKAHEAD_RUN frames in consecutive cycles.
+  localparam int  SLOT_WINDOW   = 2 * NUM_CHANNELS + 2;
+  localparam int  LOOKAHEAD_RUN = SLOT_WINDOW - 1;
+  // a sweep round at full load, with some commands taking free slots
+  localparam int  ROUND         = (NUM_RECOVERY + 16) * SLOT_WINDOW;
+  localparam int  IDLE_FIRST    = 20;
+  localparam int  BUSY_FIRST    = 24;
   parameter  int  SEED          = 1;
 
   // register offsets, from the FRER register map
@@ -303,6 +310,7 @@ module tb_frer;
   offer_t offer_q [$];
   offer_t pipe    [ADMIT_DELAY];
   int unsigned head_count;
+  int          offer_run;
 
   function automatic frame_record_t make_rec(int f, bit rtag, int seq, bit use_gen = 1'b0,
                                              int gen_id = 0, bit use_rcvy = 1'b1);
@@ -346,7 +354,8 @@ module tb_frer;
       foreach (pipe[i]) pipe[i].valid = 1'b0;
     end else begin
       o = '{valid: 1'b0, rec: '0, admit: 1'b0};
-      if (offer_q.size() > 0) o = offer_q.pop_front();
+      if (offer_q.size() > 0 && offer_run < LOOKAHEAD_RUN) o = offer_q.pop_front();
+      offer_run = o.valid ? offer_run + 1 : 0;
       bm_frer_frame_valid <= pipe[ADMIT_DELAY-1].valid && pipe[ADMIT_DELAY-1].admit;
       bm_frer_frame       <= pipe[ADMIT_DELAY-1].rec;
       for (int i = ADMIT_DELAY - 1; i > 0; i--) pipe[i] = pipe[i-1];
@@ -990,6 +999,84 @@ module tb_frer;
     $display("case generation: %0d numbers assigned, generator at %0d after the wrap", assigned_numbers, d);
   endtask
 
+  // Every channel ends frames back to back: runs of LOOKAHEAD_RUN lookaheads
+  // with one free slot between them, for three sweep rounds. Idle functions
+  // must still time out within one round, and commands keep their bound.
+  task automatic case_full_load();
+    int     seq [8];
+    int     frames;
+    int     worst_wait;
+    int     commands;
+    longint worst_late;
+    bit     loading;
+
+    for (int f = IDLE_FIRST; f < BUSY_FIRST + 8; f++) begin
+      configure(f, vector_config(8, f < BUSY_FIRST ? 60 : 0));
+      clear_function(f);
+    end
+    foreach (seq[c]) seq[c] = $urandom_range(65535);
+    worst_wait = 0;
+    worst_late = 0;
+    commands   = 0;
+    frames     = 0;
+    loading    = 1'b1;
+    fork
+      // the records, two copies of every number on each function
+      begin
+        for (int n = 0; n < 3 * ROUND; n++) begin
+          int c = n % 8;
+          if (n % ROUND == 0) begin
+            for (int f = IDLE_FIRST; f < BUSY_FIRST; f++) offer(make_rec(f, 1, n));
+          end
+          offer(make_rec(BUSY_FIRST + c, 1, seq[c]));
+          if ((n / 8) % 2 == 1) seq[c] = wrap16(seq[c] + 1);
+          frames++;
+          while (offer_q.size() > 2 * SLOT_WINDOW) @(negedge clk);
+        end
+        while (offer_q.size() > 0) @(negedge clk);
+        loading = 1'b0;
+      end
+      // commands, well apart, timed from the request to the answer
+      begin
+        while (loading) begin
+          int started;
+          repeat ($urandom_range(400, 900)) @(negedge clk);
+          if (!loading) break;
+          reg_write(R_INDEX, 32'(BUSY_FIRST + $urandom_range(7)));
+          started = cycle;
+          reg_write(R_COMMAND, 32'd2);
+          worst_wait = (int'(cycle) - started > worst_wait) ? int'(cycle) - started : worst_wait;
+          commands++;
+        end
+      end
+      // idle functions time out within one round of their deadline
+      begin
+        while (loading) begin
+          @(negedge clk);
+          for (int f = IDLE_FIRST; f < BUSY_FIRST; f++) begin
+            if (fn[f].armed && now_model - fn[f].deadline > worst_late) begin
+              worst_late = now_model - fn[f].deadline;
+            end
+          end
+          if (worst_late > ROUND) begin
+            fail($sformatf("full load: a timeout is %0d cycles late, bound %0d", worst_late, ROUND));
+          end
+        end
+      end
+    join
+    idle_until_quiet();
+    compare_counts("full load");
+    // a command is answered two cycles after its slot, and the write takes two
+    if (worst_wait > SLOT_WINDOW + 6) begin
+      fail($sformatf("full load: a command took %0d cycles, bound %0d", worst_wait, SLOT_WINDOW + 6));
+    end
+    for (int f = IDLE_FIRST; f < BUSY_FIRST; f++) begin
+      if (model_count[f].resets == 0) fail($sformatf("full load: function %0d never timed out", f));
+    end
+    $display("case full load: %0d frames in runs of %0d, %0d commands, slowest %0d cycles, latest timeout %0d cycles after its deadline (bound %0d)",
+             frames, LOOKAHEAD_RUN, commands, worst_wait, worst_late, ROUND);
+  endtask
+
   // Register map: reset values, staging, read back, unknown offsets
   task automatic case_registers();
     logic [31:0] d;
@@ -1041,6 +1128,7 @@ module tb_frer;
     bm_frer_frame     = '0;
     strip_mask        = '0;
     head_count        = 0;
+    offer_run         = 0;
     now_model         = 0;
     delivery_log      = 1'b0;
     watch_refund      = 1'b0;
@@ -1084,6 +1172,7 @@ module tb_frer;
     case_latent();
     case_tagless_individual();
     case_generation();
+    case_full_load();
 
     idle_until_quiet();
     compare_counts("end");
