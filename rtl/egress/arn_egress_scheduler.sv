@@ -375,7 +375,10 @@ module arn_egress_scheduler
         end
         REG_MIN_LATENCY:     reg_rdata = 32'(gate_config_q.min_latency);
         REG_SPREAD:          reg_rdata = 32'(gate_config_q.spread);
-        REG_HOLD_ADVANCE:    reg_rdata = 32'(gate_config_q.hold_advance);
+        REG_HOLD_ADVANCE: begin
+          reg_rdata = 32'(gate_config_q.hold_advance);
+          reg_error = mgmt_sch_req.write && (reg_wdata > 32'(ADVANCE_MAX));
+        end
         REG_BYTE_TIME:       reg_rdata = 32'(config_q.byte_time);
         REG_OPEN_LEAD:       reg_rdata = 32'(gate_config_q.open_lead);
         default: begin

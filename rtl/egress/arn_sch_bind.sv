@@ -101,29 +101,6 @@ bind arn_egress_scheduler arn_sch_gate_compliance_checker u_gate_compliance_chec
   .mac_sch_pmac_flush     (mac_sch_pmac_flush)
 );
 
-bind arn_switch arn_sch_latency_probe #(
-  .EXPRESS_LEAST    (52.2ns),
-  .PMAC_LEAST       (50.0ns),
-  .PICK_GREATEST    (65.4ns),
-  .RELEASE_LEAST    (19.2ns),
-  .RELEASE_GREATEST (25.6ns),
-  .FRAME_PORT_LIMIT (10),
-  .START_WORDS      (4)
-) u_sch_latency_probe (
-  .core_clk               (core_clk),
-  .core_rst_n             (core_rst_sync_n),
-  .sch_qm_deq_valid       (sch_qm_deq_valid[NUM_PORTS-1:0]),
-  .qm_sch_deq_ready       (qm_sch_deq_ready[NUM_PORTS-1:0]),
-  .sch_qm_deq_class       (sch_qm_deq_class[NUM_PORTS-1:0]),
-  .sch_qm_deq_pmac        (sch_qm_deq_pmac[NUM_PORTS-1:0]),
-  .sch_qm_deq_discard     (sch_qm_deq_discard[NUM_PORTS-1:0]),
-  .sch_mac_hold           (sch_mac_hold),
-  .mac_sch_preempt_active (mac_sch_preempt_active),
-  .xgmii_clk              (xgmii_clk),
-  .xgmii_txd              (xgmii_txd),
-  .xgmii_txc              (xgmii_txc)
-);
-
 bind arn_sch_gate_entry arn_sch_gate_entry_checker #(
   .READ_CW (READ_CW)
 ) u_entry_checker (

@@ -41,6 +41,38 @@ package arn_sch_pkg;
   localparam int PRODUCT_W   = SEC_W + NS_W;                   // elapsed ns of a search
 
   // ---------------------------------------------------------------------------
+  // Latency spread of the build
+  // ---------------------------------------------------------------------------
+  // Greatest latency from the open time to the pins, in ps, less MIN_LATENCY
+  // at reset. The arbitration terms grow with the port count, and from
+  // eleven ports on a frame start can wait for FRAME_PORT_LIMIT busy ports.
+  localparam int     PORT_LIMIT_RESET  = 10;                   // FRAME_PORT_LIMIT of the reader
+  localparam int     START_WORDS       = 4;                    // TX_THRESHOLD of the MAC
+  localparam int     PICK_CYCLES       = 2;                    // open time to the request edge
+  localparam longint PICK_GREATEST_PS  = 65_300;               // request edge to the pins
+  localparam longint LINE_MODEL_PS     = 5_600;
+  localparam longint CELL_LINE_PS      = 25_600;               // one cell on the line
+  localparam int     LATENCY_RESET_NS  = 56;
+
+  function automatic int spread_reset_ns();
+    int     rivals;
+    int     cycles;
+    int     cells;
+    longint start_ps;
+    longint total_ps;
+    rivals   = ((NUM_CHANNELS < 2 * PORT_LIMIT_RESET + 1) ? NUM_CHANNELS
+                                                         : 2 * PORT_LIMIT_RESET + 1) - 1;
+    cycles   = PICK_CYCLES + 2 * NUM_DEST + START_WORDS * (rivals + 1) - (2 * START_WORDS - 1);
+    start_ps = 0;
+    if (NUM_PORTS - 1 >= PORT_LIMIT_RESET) begin
+      cells    = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;
+      start_ps = longint'(cells) * CELL_LINE_PS;
+    end
+    total_ps = longint'(cycles) * 1_000_000 / 450 + PICK_GREATEST_PS + LINE_MODEL_PS + start_ps;
+    return int'((total_ps + 999) / 1000) - LATENCY_RESET_NS;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Register reset values
   // ---------------------------------------------------------------------------
   localparam logic [RATE_W-1:0]    LINE_RATE_RESET = 24'h02C71C;   // 2.7778 bytes a cycle
@@ -49,10 +81,12 @@ package arn_sch_pkg;
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET   = 20'd9216;
   localparam logic [LIMIT_W-1:0]   LIMIT_RESET     = '1;           // no credit limit
   localparam logic [NS_W-1:0]      CYCLE_RESET     = 30'd1_000_000;
-  localparam logic [15:0]          LATENCY_RESET   = 16'd56;
-  localparam logic [15:0]          SPREAD_RESET    = 16'd195;
+  localparam logic [15:0]          LATENCY_RESET   = 16'(LATENCY_RESET_NS);
+  localparam logic [15:0]          SPREAD_RESET    = 16'(spread_reset_ns());
   localparam logic [15:0]          OPEN_LEAD_RESET = 16'd23;
   localparam logic [15:0]          ADVANCE_RESET   = 16'd142;
+  // largest HOLD_ADVANCE that the entry reach honours
+  localparam int                   ADVANCE_MAX     = 512;
   localparam logic [BYTE_TIME_W-1:0] BYTE_TIME_RESET = 20'h0CCCD;  // 0.8 ns
   // The longest edited frame, so nothing is discarded at reset
   localparam frame_len_t           MAX_SDU_RESET   = frame_len_t'(MAX_FRAME_BYTES - 4 + EDIT_GROWTH);

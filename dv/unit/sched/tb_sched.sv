@@ -909,11 +909,27 @@ module tb_sched;
   localparam logic [15:0] REG_ADMIN_ENTRY    = 16'h1000;
   localparam logic [15:0] REG_OPER_ENTRY     = 16'h1800;
 
+  // LATENCY_SPREAD at reset for each port count, Egress Scheduler section 6.2.3
+  function automatic longint spread_reset(int ports);
+    case (ports)
+      4:       return 107;
+      5:       return 129;
+      6:       return 151;
+      7:       return 173;
+      8:       return 195;
+      9:       return 218;
+      10:      return 240;
+      11:      return 7412;
+      default: return 7417;
+    endcase
+  endfunction
+
   localparam longint MIN_LATENCY = 56;                         // reset values
-  localparam longint SPREAD_NS   = 195;
+  localparam longint SPREAD_NS   = spread_reset(NUM_PORTS);
   localparam longint OPEN_LEAD   = 23;
   localparam real    OPEN_SLACK  = 5.0 * (2.0 + real'(INC_FRAC) / 4294967296.0);
   localparam longint HOLD_ADV    = 142;
+  localparam longint HOLD_ADV_MAX = 512;                       // largest HOLD_ADVANCE accepted
   localparam longint MARGIN_NS   = 1024;
   localparam longint PLAN_LEAD_NS = 256;                       // cycles prepared ahead of the evaluation time
   localparam longint CYCLE_BOUND = 3;                          // ns, the period the open time lags
@@ -2091,19 +2107,14 @@ module tb_sched;
     end
   end
 
-  // Set-And-Hold-MAC and Set-And-Release-MAC ahead by HOLD_ADVANCE, then the
-  // guard hold of preemptable frames in short windows.
-  task automatic case_hold();
+  // List hold edges against their entries less the given HOLD_ADVANCE. The
+  // hold and release entries start 2,000 and 3,000 ns into a 5,000-ns cycle,
+  // after entries of 2,000 and 1,000 ns.
+  task automatic check_hold_edges(longint advance, string name);
     longint change;
-    longint hold_at;
-    longint release_at;
     int     edges;
     real    worst;
-    logic [1:0] modes [NUM_CLASSES];
     logic   hold_before;
-    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
-    set_modes(modes);
-    restart();
     gates_on();
 
     gm_list[0].delete();
@@ -2124,7 +2135,7 @@ module tb_sched;
       if (sch_mac_hold != hold_before) begin
         real    decided = time_ring[(cycle - 2) % 16] + real'(MIN_LATENCY);
         longint k       = (longint'($floor(decided)) - change) / gm_cycle[0];
-        longint target  = change + k * gm_cycle[0] + (sch_mac_hold ? 2000 : 3000) - HOLD_ADV;
+        longint target  = change + k * gm_cycle[0] + (sch_mac_hold ? 2000 : 3000) - advance;
         real    err;
         if (real'(target) > decided) target -= gm_cycle[0];
         err = decided - real'(target);
@@ -2137,8 +2148,41 @@ module tb_sched;
       end
     end
     if (edges < 10) fail("list hold did not follow the list");
-    $display("case hold: %0d list hold edges, HOLD_ADVANCE ahead of their entries, worst error %0.3f ns", edges, worst);
+    $display("case %s: %0d list hold edges, HOLD_ADVANCE %0d ns ahead of their entries, worst error %0.3f ns",
+             name, edges, advance, worst);
     gates_off();
+  endtask
+
+  // HOLD_ADVANCE at its limit acts on time, and one past it is refused.
+  task automatic case_hold_advance_limit();
+    logic [31:0] d;
+    logic        e;
+    logic [1:0]  modes [NUM_CLASSES];
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    restart();
+    reg_write(REG_HOLD_ADVANCE, 32'(HOLD_ADV_MAX));
+    reg_read_expect(REG_HOLD_ADVANCE, 32'(HOLD_ADV_MAX));
+    check_hold_edges(HOLD_ADV_MAX, "hold advance limit");
+    reg_access(1'b1, REG_HOLD_ADVANCE, 32'(HOLD_ADV_MAX + 1), d, e);
+    if (!e) fail("HOLD_ADVANCE past its limit answered without error");
+    reg_read_expect(REG_HOLD_ADVANCE, 32'(HOLD_ADV_MAX));
+    reg_access(1'b1, REG_HOLD_ADVANCE, 32'hFFFF, d, e);
+    if (!e) fail("HOLD_ADVANCE of 65,535 ns answered without error");
+    reg_read_expect(REG_HOLD_ADVANCE, 32'(HOLD_ADV_MAX));
+    reg_write(REG_HOLD_ADVANCE, 32'(HOLD_ADV));
+    $display("case hold advance limit: %0d ns accepted, %0d ns refused", HOLD_ADV_MAX, HOLD_ADV_MAX + 1);
+  endtask
+
+  // Set-And-Hold-MAC and Set-And-Release-MAC ahead by HOLD_ADVANCE, then the
+  // guard hold of preemptable frames in short windows.
+  task automatic case_hold();
+    longint     change;
+    logic [1:0] modes [NUM_CLASSES];
+    for (int c = 0; c < NUM_CLASSES; c++) modes[c] = STRICT;
+    set_modes(modes);
+    restart();
+    check_hold_edges(HOLD_ADV, "hold");
 
     // guard hold: class 1 preemptable, open 3,000 ns of every 5,000 ns
     run_guard_hold(3000, 40, "hold");
@@ -2757,6 +2801,7 @@ module tb_sched;
     case_gate_replace_edge();
     case_gate_second_boundary();
     case_hold();
+    case_hold_advance_limit();
     case_hold_short_window();
     case_express_over_preemptable();
     case_hold_back_to_back();

@@ -62,7 +62,7 @@ module arn_sch_gate
   localparam int TICKS_PER_NS    = 45;
   localparam int TICKS_PER_CYCLE = 100;
   localparam int TICK_W          = 20;
-  localparam int INTERVAL_MIN    = 1000;                       // above MIN_LATENCY plus two cycles
+  localparam int INTERVAL_MIN    = 1300;                       // above MIN_LATENCY plus two cycles
   localparam int INTERVAL_MAX    = 2 ** 17 - 1;
   localparam int SINCE_MAX       = 2 ** 18;
   localparam int OPEN_NS_MAX     = 2 ** 16 - 1;

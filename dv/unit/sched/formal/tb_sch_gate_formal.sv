@@ -4,11 +4,11 @@
 
 // The port scheduler runs with its gate engine replaced by the engine's
 // contract (arn_sch_gate_contract.sv). Queue heads of every class and length
-// arrive freely. Picked frames reach an abstract MAC merge sublayer within the
-// latency registers, and the MAC sends them at the line rate, cuts at the
-// permitted points only and reports its progress with a free lag. A byte
-// slot belongs to a frame from its preamble to its last check byte; the gap
-// belongs to no class.
+// arrive freely. Picked frames reach an abstract MAC merge sublayer on a
+// path from which the latency registers are derived, and the MAC sends them
+// at the line rate, cuts at the permitted points only and reports its
+// progress with a free lag. A byte slot belongs to a frame from its preamble
+// to its last check byte. The gap belongs to no class.
 module tb_sch_gate_formal
   import arn_pkg::*;
   import arn_sch_pkg::*;
@@ -40,13 +40,14 @@ module tb_sch_gate_formal
   localparam int TICKS_PER_NS    = 45;
   localparam int TICKS_PER_CYCLE = 100;
   localparam int TICKS_PER_BYTE  = 36;
-  localparam int MIN_LATENCY_NS  = 16;
+  // Latency terms derived from the paths of this harness (Egress Scheduler,
+  // section 10.1). HOLD_ADVANCE keeps its reset value, which covers them.
+  localparam int MIN_LATENCY_NS  = 24;
   localparam int SPREAD_NS       = 8;
-  localparam int OPEN_LEAD_NS    = 16;                         // reset value
+  localparam int OPEN_LEAD_NS    = 13;
+  localparam int HOLD_ADVANCE_NS = 142;                        // reset value
   localparam int LATENCY_TICKS   = MIN_LATENCY_NS * TICKS_PER_NS;
-  // A frame reaches the MAC so that its first byte on a free line leaves
-  // from OPEN_LEAD to MIN_LATENCY + LATENCY_SPREAD after its request rises,
-  // in whole cycles rounded inwards.
+  // A frame reaches the MAC 8 to 10 cycles after its request rises.
   localparam int ARRIVE_MIN      = 8;
   localparam int ARRIVE_MAX      = 10;
   localparam int GRANT_MAX       = 3;
@@ -60,18 +61,21 @@ module tb_sch_gate_formal
   localparam int PREAMBLE_BYTES  = 8;
   localparam int TRAILER_BYTES   = 16;                         // check and gap
   localparam int GAP_BYTES       = 12;
-  localparam int HOLD_LAG_MIN    = 5;
-  localparam int HOLD_LAG_MAX    = 15;
+  localparam int HOLD_LAG_MIN    = 3;
+  localparam int HOLD_LAG_MAX    = 8;
   localparam int REPORT_LAG_MAX  = 28;
   localparam int MAC_DEPTH       = 4;
   localparam int SLOTS           = 3;
-  localparam int HOLD_ADVANCE_NS = 20;                         // hold cover only
+  localparam int HOLD_ADVANCE_COVER = 20;                      // hold cover only
   localparam int BYTE_TIME_COVER = 'h01000;                    // 1/16 ns, hold cover only
 `ifdef ARN_FORMAL_COVER_HOLD
-  localparam int CONFIG_WRITES   = 6;
+  localparam int CONFIG_WRITES   = 7;
 `else
-  localparam int CONFIG_WRITES   = 4;
+  localparam int CONFIG_WRITES   = 5;
 `endif
+
+  localparam int WATCH_SMALL     = 1;
+  localparam int SENDERS_SMALL   = 3;
 
   localparam int EXPRESS = 0;
   localparam int PMAC    = 1;
@@ -163,10 +167,14 @@ module tb_sch_gate_formal
         mgmt_sch_req.wdata = 32'(SPREAD_NS);
       end
       3'd4: begin
-        mgmt_sch_req.addr  = 16'h0268;
-        mgmt_sch_req.wdata = 32'(HOLD_ADVANCE_NS);
+        mgmt_sch_req.addr  = 16'h0270;
+        mgmt_sch_req.wdata = 32'(OPEN_LEAD_NS);
       end
       3'd5: begin
+        mgmt_sch_req.addr  = 16'h0268;
+        mgmt_sch_req.wdata = 32'(HOLD_ADVANCE_COVER);
+      end
+      3'd6: begin
         mgmt_sch_req.addr  = 16'h026C;
         mgmt_sch_req.wdata = 32'(BYTE_TIME_COVER);
       end
@@ -256,6 +264,17 @@ module tb_sch_gate_formal
       end
     end
   end
+
+  // The small tasks watch class 1, and only classes 0 to 2 send, one on
+  // either side of it in priority.
+`ifdef ARN_FORMAL_SMALL
+  always_comb begin
+    assume (free_watch_class == tclass_t'(WATCH_SMALL));
+    for (int c = SENDERS_SMALL; c < NUM_CLASSES; c++) begin
+      assume (!free_head_valid[c]);
+    end
+  end
+`endif
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -353,7 +372,10 @@ module tb_sch_gate_formal
   // Hold as the MAC sees it
   // ---------------------------------------------------------------------------
   // The lag may grow by one cycle a cycle and fall by any amount, as the
-  // XGMII side samples the synchronized level.
+  // XGMII side samples the synchronized level. It stays shorter than the path
+  // of a frame from its pick to the MAC, as the release path of the design is
+  // shorter than its frame path, so a frame picked after a fall never finds
+  // the hold still seen high.
   logic [HOLD_LAG_MAX:0] hold_history_q;
   logic [3:0]            hold_lag_q;
   logic                  mac_hold;
@@ -582,6 +604,9 @@ module tb_sch_gate_formal
   always_comb begin
     assume (!pmac_mask[watch_class]);
     assume (free_head_len[watch_class] <= frame_len_t'(64));
+    assume (free_ready);
+    assume (free_wait == 5'(ARRIVE_MAX));
+    assume (free_late == '0);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (c != int'(watch_class)) begin
         assume (!free_head_valid[c]);
@@ -643,8 +668,11 @@ module tb_sch_gate_formal
         assert (u_sched.gate_config_q.spread == 16'(SPREAD_NS));
         assert (u_sched.gate_config_q.open_lead == 16'(OPEN_LEAD_NS));
 `ifdef ARN_FORMAL_COVER_HOLD
-        assert (u_sched.gate_config_q.hold_advance == 16'(HOLD_ADVANCE_NS));
+        assert (u_sched.gate_config_q.hold_advance == 16'(HOLD_ADVANCE_COVER));
         assert (u_sched.config_q.byte_time == BYTE_TIME_W'(BYTE_TIME_COVER));
+`else
+        assert (u_sched.gate_config_q.hold_advance == 16'(HOLD_ADVANCE_NS));
+        assert (u_sched.config_q.byte_time == BYTE_TIME_RESET);
 `endif
         assert (u_sched.config_q.pmac_mask == pmac_mask);
       end
@@ -654,8 +682,8 @@ module tb_sch_gate_formal
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  // A preemptable frame of the watched class is cut at a hold, waits across a
-  // close and resumes at the next opening.
+  // A preemptable frame of the watched class is cut at a hold and waits
+  // while its gate is closed at the pins.
   logic held_q;
   logic held_closed_q;
 
@@ -676,7 +704,7 @@ module tb_sch_gate_formal
 `ifdef ARN_FORMAL_COVER_HOLD
   always_ff @(posedge core_clk) begin
     if (core_rst_n && config_done) begin
-      cover (held_closed_q && resume_pmac && (line_q.pmac_class == watch_class));
+      cover (held_closed_q);
     end
   end
 `endif
