@@ -32,6 +32,7 @@ module arn_async_fifo #(
   // Declarations
   // ---------------------------------------------------------------------------
   typedef logic [CW-1:0] ptr_t;
+  typedef logic [AW-1:0] addr_t;
 
   localparam ptr_t FULL = ptr_t'(DEPTH);
 
@@ -74,6 +75,8 @@ module arn_async_fifo #(
   logic       rd_wr_request;
   logic       rd_pop;
   ptr_t       rd_ptr_q;
+  ptr_t       rd_ptr_next;
+  addr_t      rd_fetch_addr;
   ptr_t       rd_ptr_gray_q;
   ptr_t       rd_wr_ptr_gray;
   ptr_t       rd_wr_ptr;
@@ -201,15 +204,18 @@ module arn_async_fifo #(
     end
   end
 
-  arn_flop_array #(
+  arn_ram_2clk #(
     .WIDTH (WIDTH),
-    .DEPTH (DEPTH)
+    .DEPTH (DEPTH),
+    .AW    (AW)
   ) u_storage (
     .wr_clk  (wr_clk),
     .wr_en   (wr_push),
     .wr_addr (wr_ptr_q[AW-1:0]),
     .wr_data (wr_data),
-    .rd_addr (rd_ptr_q[AW-1:0]),
+    .rd_clk  (rd_clk),
+    .rd_en   (1'b1),
+    .rd_addr (rd_fetch_addr),
     .rd_data (rd_data)
   );
 
@@ -242,10 +248,17 @@ module arn_async_fifo #(
       rd_ptr_q      <= '0;
       rd_ptr_gray_q <= '0;
     end else if (rd_pop) begin
-      rd_ptr_q      <= rd_ptr_q + 1'b1;
-      rd_ptr_gray_q <= bin_to_gray(rd_ptr_q + 1'b1);
+      rd_ptr_q      <= rd_ptr_next;
+      rd_ptr_gray_q <= bin_to_gray(rd_ptr_next);
     end
   end
+
+  // The storage is read at every edge at the address the pointer will hold
+  // after it, so rd_data shows the word at rd_ptr_q one edge after a pop. A
+  // word becomes visible through the pointer synchronizer at least two read
+  // edges after its write, so the read that shows it always follows the write.
+  assign rd_ptr_next   = rd_ptr_q + 1'b1;
+  assign rd_fetch_addr = rd_pop ? rd_ptr_next[AW-1:0] : rd_ptr_q[AW-1:0];
 
   // ---------------------------------------------------------------------------
   // Read side fill state

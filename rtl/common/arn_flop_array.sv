@@ -2,10 +2,10 @@
 // arn_flop_array.sv : flop storage in column slices under the array limit
 // =============================================================================
 
-// One write port on wr_clk and an unclocked read, as a clock-crossing FIFO
-// needs. No two-clock RAM macro exists in the ASAP7 flow, so the words stay
-// in flops, and the columns are split into arrays of at most MAX_BITS bits,
-// the largest array the layout flow accepts outside a RAM wrapper.
+// One write port on wr_clk and an unclocked read, the flop build of the
+// two-clock register file wrapper. The columns are split into arrays of at
+// most MAX_BITS bits, the largest array the layout flow accepts outside a RAM
+// wrapper.
 module arn_flop_array #(
   parameter int WIDTH    = 32,
   parameter int DEPTH    = 16,

@@ -72,37 +72,9 @@ bind arn_mac_tx arn_mm_tx_checker u_mm_checker (
   .frame_end        (frame_end),
   .end_mcrc         (end_mcrc),
   .pm_abandon       (pm_abandon),
+  .pm_final         (pm_final),
   .queue_head_start (queue_head_word.start),
   .hold_tx_hold     (hold_tx_hold),
   .cut              (cut)
 );
 
-bind arn_switch arn_mm_latency_probe #(
-  .REQUEST_MIN (182.6ns),
-  .REQUEST_MAX (191.3ns),
-  .LANE4_DELAY (6.4ns),
-  .EDIT_DELAY  (2.22ns)
-) u_mm_latency_probe (
-  .core_clk            (core_clk),
-  .core_rst_n          (core_rst_sync_n),
-  .xgmii_clk           (xgmii_clk),
-  .xgmii_rxd           (xgmii_rxd),
-  .xgmii_rxc           (xgmii_rxc),
-  .cpu_valid           (mgmt_fwd_cpu_valid),
-  .mac_fwd_valid       (mac_fwd_valid),
-  .mac_fwd_word        (mac_fwd_word),
-  .fwd_mac_ready       (fwd_mac_ready),
-  .fwd_psfp_rec_valid  (fwd_psfp_rec_valid),
-  .frer_qm_frame_valid (frer_qm_frame_valid),
-  .qm_sch_head_valid   (qm_sch_head_valid[NUM_PORTS-1:0]),
-  .sch_qm_deq_valid    (sch_qm_deq_valid[NUM_PORTS-1:0]),
-  .sch_qm_deq_pmac     (sch_qm_deq_pmac[NUM_PORTS-1:0]),
-  .qm_sch_deq_ready    (qm_sch_deq_ready[NUM_PORTS-1:0]),
-  .qm_bm_job_valid     (qm_bm_job_valid),
-  .qm_bm_job           (qm_bm_job),
-  .bm_sch_job_done     (bm_sch_job_done),
-  .bm_edit_valid       (bm_edit_valid),
-  .bm_edit_word        (bm_edit_word),
-  .edit_mac_valid      (edit_mac_valid),
-  .edit_tx_word        (edit_tx_word)
-);

@@ -10,6 +10,7 @@ module arn_mm_tx_checker (
   input logic        frame_end,
   input logic        end_mcrc,
   input logic        pm_abandon,
+  input logic        pm_final,
   input logic        queue_head_start,
   input logic        hold_tx_hold,
   input logic        cut
@@ -19,6 +20,7 @@ module arn_mm_tx_checker (
   localparam logic [1:0] SLICE_DATA     = 2'd2;
   localparam logic [1:0] SLICE_ABORT    = 2'd3;
   localparam logic [7:0] BYTE_PREAMBLE  = 8'h55;
+  localparam logic [7:0] SMD_E          = 8'hD5;
 
   localparam logic [3:0][7:0] SMD_S      = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
   localparam logic [3:0][7:0] SMD_C      = {8'h2A, 8'h9E, 8'h52, 8'h61};
@@ -29,10 +31,13 @@ module arn_mm_tx_checker (
   // ---------------------------------------------------------------------------
   logic       is_start;
   logic       is_continue;
+  logic       is_express;
   logic [1:0] start_count;
   logic [1:0] continue_frame;
   logic [1:0] continue_fragment;
   logic       fragment_known;
+
+  assign is_express = delimiter == {SMD_E, BYTE_PREAMBLE};
 
   always_comb begin
     is_start          = 1'b0;
@@ -63,6 +68,7 @@ module arn_mm_tx_checker (
   logic       open_q;
   logic       on_line_q;
   logic       in_fragment_q;
+  logic       express_q;
   logic [1:0] frame_q;
   logic [1:0] next_frame_q;
   logic [1:0] next_fragment_q;
@@ -77,10 +83,14 @@ module arn_mm_tx_checker (
       open_q          <= 1'b0;
       on_line_q       <= 1'b0;
       in_fragment_q   <= 1'b0;
+      express_q       <= 1'b0;
       frame_q         <= '0;
       next_frame_q    <= '0;
       next_fragment_q <= '0;
     end else begin
+      if (preamble) begin
+        express_q <= is_express;
+      end
       if (preamble && is_start) begin
         open_q          <= 1'b1;
         on_line_q       <= 1'b1;
@@ -153,6 +163,21 @@ module arn_mm_tx_checker (
   assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
     preamble && !is_start && !is_continue && open_q |-> !on_line_q)
   else $error("mPacket started while a fragment is on the line");
+
+  a_between_fragments :
+  assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+    preamble && open_q && !is_continue |-> is_express)
+  else $error("mPacket other than an express frame between two fragments");
+
+  a_fragment_check :
+  assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+    fragment_end && (kind == SLICE_DATA) |-> (end_mcrc == !pm_final))
+  else $error("fragment check other than mCRC before the last fragment or FCS at it");
+
+  a_express_whole :
+  assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+    express_q && frame_end && (kind == SLICE_DATA) |-> !end_mcrc && !cut)
+  else $error("express frame cut or ended with an mCRC");
 
   c_cut_by_hold :
   cover property (@(posedge xgmii_clk) disable iff (!port_rst_n) cut && hold_tx_hold);

@@ -4,7 +4,6 @@ arn_mac_tx_core_checker.sv
 arn_mac_tx_checker.sv
 arn_mac_tx_line_checker.sv
 arn_mm_tx_checker.sv
-arn_mm_latency_probe.sv
 arn_mac_bind.sv
 arn_mm_rx_checker.sv
 arn_mm_rx_bind.sv

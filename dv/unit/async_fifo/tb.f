@@ -1,4 +1,6 @@
 --timescale 1ps/1ps
++define+ARN_ASAP7
+-F rtl/common/asap7/asap7.f
 -F rtl/common/common.f
 -F rtl/common/common_checkers.f
 dv/unit/async_fifo/tb_async_fifo_lane.sv

@@ -8,7 +8,7 @@
 /* verilator lint_off ZERODLY */
 module tb_async_fifo;
 
-  localparam int NUM_LANES     = 6;
+  localparam int NUM_LANES     = 7;
   localparam int WATCHDOG      = 2_000_000;
   localparam int PHASE_CYCLES  = 20_000;
   localparam int DRAIN_CYCLES  = 400;
@@ -74,7 +74,7 @@ module tb_async_fifo;
     .model_size    (model_size[2])
   );
 
-  // the transmit FIFO shape of a port MAC, stored in three column slices
+  // wide words, six 32x46 register files in the ASAP7 build
   tb_async_fifo_lane #(
     .DEPTH (32),
     .WIDTH (273)
@@ -87,6 +87,21 @@ module tb_async_fifo;
     .write_percent (write_percent),
     .read_percent  (read_percent),
     .model_size    (model_size[5])
+  );
+
+  // close to the receive FIFO of a port MAC
+  tb_async_fifo_lane #(
+    .DEPTH (16),
+    .WIDTH (266)
+  ) u_lane_mac (
+    .wr_clk        (wr_clk),
+    .wr_rst_n      (wr_rst_n),
+    .rd_clk        (rd_clk),
+    .rd_rst_n      (rd_rst_n),
+    .write_enable  (write_enable),
+    .write_percent (write_percent),
+    .read_percent  (read_percent),
+    .model_size    (model_size[6])
   );
 
   // synchronous FIFOs on the write clock, checked by the same drain
@@ -215,7 +230,8 @@ module tb_async_fifo;
     waited = 0;
     while (model_size[0] != 0 || model_size[1] != 0 || model_size[2] != 0 ||
            model_size[3] != 0 || model_size[4] != 0 || model_size[5] != 0 ||
-           u_lane_wide.wr_valid || u_lane_4.wr_valid ||
+           model_size[6] != 0 || u_lane_mac.wr_valid || u_lane_wide.wr_valid ||
+           u_lane_4.wr_valid ||
            u_lane_16.wr_valid || u_lane_64.wr_valid || u_sync_lane_1.wr_valid ||
            u_sync_lane_5.wr_valid) begin
       @(posedge rd_clk);
@@ -227,7 +243,8 @@ module tb_async_fifo;
     end
     repeat (8) @(posedge wr_clk);
     if (u_lane_4.wr_free != 4 || u_lane_16.wr_free != 16 || u_lane_64.wr_free != 64 ||
-        u_lane_wide.wr_free != 32 || u_lane_4.rd_valid || u_lane_16.rd_valid ||
+        u_lane_wide.wr_free != 32 || u_lane_mac.wr_free != 16 || u_lane_mac.rd_valid ||
+        u_lane_4.rd_valid || u_lane_16.rd_valid ||
         u_lane_64.rd_valid || u_lane_wide.rd_valid) begin
       $fatal(1, "%s: FIFO not empty after drain", name);
     end
@@ -281,14 +298,15 @@ module tb_async_fifo;
     if (wr_resets < 100 || rd_resets < 100 || both_resets < 10 || u_lane_4.pops < 10000 ||
         u_sync_lane_1.pops < 10000 || u_sync_lane_5.pops < 10000 ||
         u_lane_wide.pops < 10000 || u_lane_wide.flushed == 0 ||
+        u_lane_mac.pops < 10000 || u_lane_mac.flushed == 0 ||
         u_lane_64.flushed == 0 || u_lane_4.first_cycle_pushes < 10) begin
       $fatal(1, "too little exercised: %0d %0d %0d %0d %0d", wr_resets, rd_resets, both_resets,
              u_lane_4.pops, u_lane_64.flushed);
     end
     $display("resets: write %0d read %0d both %0d, first-cycle pushes %0d", wr_resets,
              rd_resets, both_resets, u_lane_4.first_cycle_pushes);
-    $display("wide lane: %0d words through three column slices, %0d flushed",
-             u_lane_wide.pops, u_lane_wide.flushed);
+    $display("wide lane: %0d words, %0d flushed", u_lane_wide.pops, u_lane_wide.flushed);
+    $display("MAC lane: %0d words, %0d flushed", u_lane_mac.pops, u_lane_mac.flushed);
     $display("PASS");
     $finish;
   end

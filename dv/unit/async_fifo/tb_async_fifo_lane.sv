@@ -71,8 +71,9 @@ module tb_async_fifo_lane #(
   assign model_size = model_q.size();
 
   // The word repeats the low 32 bits of the sequence number across its
-  // width, so every column of a wide FIFO carries data. Words stay in
-  // increasing order, which the flush relies on.
+  // width, so every column of a wide FIFO carries data. The flush compares
+  // the low 32 bits only, because a width that is not a multiple of 32 cuts
+  // the top copy short and the whole words then lose their order.
   function automatic logic [WIDTH-1:0] spread(logic [WIDTH-1:0] sequence_number);
     logic [WIDTH-1:0] word;
     if (WIDTH <= 32) return sequence_number;
@@ -84,11 +85,11 @@ module tb_async_fifo_lane #(
   endfunction
 
   function automatic void flush_model();
-    while (model_q.size() != 0 && model_q[0] < flush_marker) begin
+    while (model_q.size() != 0 && 32'(model_q[0]) < 32'(flush_marker)) begin
       void'(model_q.pop_front());
       flushed++;
     end
-    if (model_q.size() != 0 && model_q[0] < flush_marker) begin
+    if (model_q.size() != 0 && 32'(model_q[0]) < 32'(flush_marker)) begin
       $fatal(1, "model flush left a stale word");
     end
   endfunction

@@ -18,7 +18,9 @@ BUILDS = {
     "large": ["ARN_NUM_PORTS=12", "ARN_BUFFER_BYTES=4194304", "ARN_NUM_STREAMS=4096"],
 }
 
-WRAPPERS = ("arn_ram_1rw", "arn_ram_1r1w")
+WRAPPERS = ("arn_ram_1rw", "arn_ram_1r1w", "arn_ram_2clk")
+LANES = {"arn_ram_1rw": "tb_ram_lane", "arn_ram_1r1w": "tb_ram_1r1w_lane",
+         "arn_ram_2clk": "tb_ram_2clk_lane"}
 
 
 def param_value(text):
@@ -35,7 +37,7 @@ def shapes_of(build, defines, work):
     slang += ["-D" + d for d in defines] + ["-F", "rtl/arn_switch.f"]
     with open(script, "w") as handle:
         handle.write(" ".join(slang) + "\n")
-        handle.write("tee -q -o %s dump t:arn_ram_1rw t:arn_ram_1r1w\n" % dump)
+        handle.write("tee -q -o %s dump %s\n" % (dump, " ".join("t:" + w for w in WRAPPERS)))
     result = subprocess.run(["yosys", "-q", "-s", script], capture_output=True, text=True,
                             env=dict(os.environ, TMPDIR="/tmp"))
     if result.returncode != 0:
@@ -85,7 +87,7 @@ def main():
     lines.append("localparam int NUM_LANES = %d;" % len(ordered))
     lines.append("")
     for index, (wrapper, width, depth) in enumerate(ordered):
-        lane = "tb_ram_lane" if wrapper == "arn_ram_1rw" else "tb_ram_1r1w_lane"
+        lane = LANES[wrapper]
         lines.append("// %s %d x %d: %s" % (wrapper, width, depth, ", ".join(shapes[(wrapper, width, depth)])))
         lines.append("%s #(" % lane)
         lines.append("  .WIDTH (%d)," % width)

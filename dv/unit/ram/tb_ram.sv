@@ -36,6 +36,24 @@ module tb_ram;
   end
 `endif
 
+  // Two-clock shapes on which each register file kind is chosen in turn, and
+  // two that stay in flops, one small and one too deep for a macro row.
+  localparam int NUM_2CLK_LANES              = 5;
+  localparam int WIDTH_2CLK [NUM_2CLK_LANES] = '{64, 64, 46, 32, 8};
+  localparam int DEPTH_2CLK [NUM_2CLK_LANES] = '{128, 64, 32, 16, 256};
+
+  int unsigned reads_checked_2clk [NUM_2CLK_LANES];
+
+  for (genvar i = 0; i < NUM_2CLK_LANES; i++) begin : g_2clk
+    tb_ram_2clk_lane #(
+      .WIDTH (WIDTH_2CLK[i]),
+      .DEPTH (DEPTH_2CLK[i])
+    ) u_lane (
+      .clk           (clk),
+      .reads_checked (reads_checked_2clk[i])
+    );
+  end
+
   initial begin
     clk = 1'b0;
     forever #(1) clk = !clk;
@@ -55,6 +73,11 @@ module tb_ram;
       end
       if (reads_checked[i] < fewest) begin
         fewest = reads_checked[i];
+      end
+    end
+    for (int i = 0; i < NUM_2CLK_LANES; i++) begin
+      if (reads_checked_2clk[i] < 1000) begin
+        $fatal(1, "two-clock lane %0d checked only %0d reads", i, reads_checked_2clk[i]);
       end
     end
 `ifdef ARN_ASAP7

@@ -15,7 +15,11 @@ module tb_async_fifo_formal (
   input logic rd_ready
 );
 
+`ifdef ARN_FORMAL_DEPTH_2
+  localparam int DEPTH = 2;
+`else
   localparam int DEPTH = 4;
+`endif
   localparam int WIDTH = 1;
   localparam int CW    = $clog2(DEPTH) + 1;
   localparam int AW    = CW - 1;
