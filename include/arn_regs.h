@@ -455,7 +455,9 @@
  * Egress scheduler block, one per port at ARN_EGRESS_SCHEDULER_BASE +
  * port x ARN_PORT_STRIDE
  * -----------------------------------------------------------------------------
- * Per-class registers repeat at offset + class x stride.
+ * Per-class registers repeat at offset + class x stride. LATENCY_SPREAD
+ * resets to a value of the build's port count, given here for the default
+ * build (Egress Scheduler, section 6.2.3).
  */
 #define ARN_EGRESS_SCHEDULER_CLASS_MODE_OFFSET                  0x000u
 #define ARN_EGRESS_SCHEDULER_CLASS_MODE_RESET                   0x00000000u
@@ -539,6 +541,7 @@
 #define ARN_EGRESS_SCHEDULER_LATENCY_SPREAD_RESET               0x000000C3u
 #define ARN_EGRESS_SCHEDULER_HOLD_ADVANCE_OFFSET                0x268u
 #define ARN_EGRESS_SCHEDULER_HOLD_ADVANCE_RESET                 0x0000008Eu
+#define ARN_EGRESS_SCHEDULER_HOLD_ADVANCE_MAX                   0x00000200u
 #define ARN_EGRESS_SCHEDULER_BYTE_TIME_OFFSET                   0x26Cu
 #define ARN_EGRESS_SCHEDULER_BYTE_TIME_RESET                    0x0000CCCDu
 #define ARN_EGRESS_SCHEDULER_OPEN_LEAD_OFFSET                   0x270u

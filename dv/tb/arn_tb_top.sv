@@ -150,6 +150,18 @@ module arn_tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  arn_tb_cover u_cover (
+    .core_clk    (core_clk),
+    .core_rst_n  (u_core_if.rst_n),
+    .xgmii_clk   (xgmii_clk),
+    .xgmii_rst_n (xgmii_rst_n),
+    .xgmii_rxc   (xgmii_rxc),
+    .xgmii_txc   (xgmii_txc)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cycle watchdog
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk) begin
@@ -176,6 +188,8 @@ module arn_tb_top;
     if (test == null) test = arn_tb_isolation_pkg::create_isolation_test(name, env);
     if (test == null) test = arn_tb_gate_tests_pkg::create_gate_test(name, env);
     if (test == null) test = arn_tb_preempt_tests_pkg::create_preempt_test(name, env);
+    if (test == null) test = arn_tb_limits_tests_pkg::create_limits_test(name, env);
+    if (test == null) test = arn_tb_cover_tests_pkg::create_cover_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();

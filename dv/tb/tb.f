@@ -1,3 +1,7 @@
+dv/probes/arn_probe_pkg.sv
+dv/probes/arn_mm_latency_probe.sv
+dv/probes/arn_sch_latency_probe.sv
+dv/tb/arn_tb_probe_bind.sv
 dv/tb/arn_tb_if.sv
 dv/model/arn_ref_frame_pkg.sv
 dv/model/arn_ref_model_pkg.sv
@@ -7,6 +11,7 @@ dv/model/arn_ref_meter_window_pkg.sv
 dv/model/arn_ref_gate_pkg.sv
 dv/model/arn_ref_gate_shaper_pkg.sv
 dv/model/arn_ref_preempt_pkg.sv
+dv/model/arn_ref_buffer_pkg.sv
 dv/tb/arn_tb_bfm_pkg.sv
 dv/tb/arn_tb_env_pkg.sv
 dv/tb/arn_tb_tests_pkg.sv
@@ -14,4 +19,8 @@ dv/tb/arn_tb_stream_tests_pkg.sv
 dv/tb/arn_tb_gate_tests_pkg.sv
 dv/tb/arn_tb_preempt_tests_pkg.sv
 dv/tb/arn_tb_isolation_pkg.sv
+dv/tb/arn_tb_limits_tests_pkg.sv
+dv/tb/arn_tb_cover_tests_pkg.sv
+dv/tb/arn_tb_cover.sv
+dv/tb/arn_tb_cover_dpi.cpp
 dv/tb/arn_tb_top.sv

@@ -13,6 +13,9 @@
 `ifndef ARN_NUM_STREAMS
 `define ARN_NUM_STREAMS 1024
 `endif
+`ifndef ARN_NUM_RECOVERY
+`define ARN_NUM_RECOVERY 256
+`endif
 
 // Every unit uses only part of the package.
 /* verilator lint_off UNUSEDPARAM */
@@ -26,7 +29,7 @@ package arn_pkg;
   localparam int NUM_STREAMS      = `ARN_NUM_STREAMS;
   localparam int NUM_STREAM_GATES = 256;
   localparam int NUM_METERS       = 512;
-  localparam int NUM_RECOVERY     = 256;
+  localparam int NUM_RECOVERY     = `ARN_NUM_RECOVERY;
   localparam int FDB_ENTRIES      = 16384;
   localparam int NUM_BANKS        = 4;
 

@@ -112,6 +112,7 @@ module arn_switch
   chan_t                                     fwd_bm_wr_chan;
   chan_word_t                                fwd_bm_wr_word;
   cell_addr_t                                bm_fwd_wr_cell;
+  logic                                      bm_fwd_wr_cut;
   class_mask_t                               qm_bm_class_room;
 
   // completion pipeline
@@ -289,6 +290,7 @@ module arn_switch
     .fwd_bm_wr_chan        (fwd_bm_wr_chan),
     .fwd_bm_wr_word        (fwd_bm_wr_word),
     .bm_fwd_wr_cell        (bm_fwd_wr_cell),
+    .bm_fwd_wr_cut         (bm_fwd_wr_cut),
     .fwd_psfp_rec_valid    (fwd_psfp_rec_valid),
     .fwd_psfp_rec          (fwd_psfp_rec),
     .fwd_psfp_gate_query   (fwd_psfp_gate_query),
@@ -333,6 +335,7 @@ module arn_switch
     .fwd_bm_wr_chan       (fwd_bm_wr_chan),
     .fwd_bm_wr_word       (fwd_bm_wr_word),
     .bm_fwd_wr_cell       (bm_fwd_wr_cell),
+    .bm_fwd_wr_cut        (bm_fwd_wr_cut),
     .psfp_bm_rec_valid    (psfp_bm_rec_valid),
     .psfp_bm_rec          (psfp_bm_rec),
     .bm_frer_frame_valid  (bm_frer_frame_valid),

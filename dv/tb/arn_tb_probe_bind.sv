@@ -1,0 +1,58 @@
+// =============================================================================
+// arn_tb_probe_bind.sv : latency probes bound into the switch
+// =============================================================================
+
+// ingress to merge request, Port MAC section 3.5.4
+bind arn_switch arn_mm_latency_probe #(
+  .REQUEST_MIN (182.6ns),
+  .REQUEST_MAX (191.3ns),
+  .LANE4_DELAY (6.4ns),
+  .EDIT_DELAY  (2.22ns)
+) u_mm_latency_probe (
+  .core_clk            (core_clk),
+  .core_rst_n          (core_rst_sync_n),
+  .xgmii_clk           (xgmii_clk),
+  .xgmii_rxd           (xgmii_rxd),
+  .xgmii_rxc           (xgmii_rxc),
+  .cpu_valid           (mgmt_fwd_cpu_valid),
+  .mac_fwd_valid       (mac_fwd_valid),
+  .mac_fwd_word        (mac_fwd_word),
+  .fwd_mac_ready       (fwd_mac_ready),
+  .fwd_psfp_rec_valid  (fwd_psfp_rec_valid),
+  .frer_qm_frame_valid (frer_qm_frame_valid),
+  .qm_sch_head_valid   (qm_sch_head_valid[NUM_PORTS-1:0]),
+  .sch_qm_deq_valid    (sch_qm_deq_valid[NUM_PORTS-1:0]),
+  .sch_qm_deq_pmac     (sch_qm_deq_pmac[NUM_PORTS-1:0]),
+  .qm_sch_deq_ready    (qm_sch_deq_ready[NUM_PORTS-1:0]),
+  .qm_bm_job_valid     (qm_bm_job_valid),
+  .qm_bm_job           (qm_bm_job),
+  .bm_sch_job_done     (bm_sch_job_done),
+  .bm_edit_valid       (bm_edit_valid),
+  .bm_edit_word        (bm_edit_word),
+  .edit_mac_valid      (edit_mac_valid),
+  .edit_tx_word        (edit_tx_word)
+);
+
+// selection to pins, Egress Scheduler section 6.2
+bind arn_switch arn_sch_latency_probe #(
+  .EXPRESS_LEAST    (52.2ns),
+  .PMAC_LEAST       (50.0ns),
+  .PICK_GREATEST    (65.4ns),
+  .RELEASE_LEAST    (19.2ns),
+  .RELEASE_GREATEST (25.6ns),
+  .FRAME_PORT_LIMIT (10),
+  .START_WORDS      (4)
+) u_sch_latency_probe (
+  .core_clk               (core_clk),
+  .core_rst_n             (core_rst_sync_n),
+  .sch_qm_deq_valid       (sch_qm_deq_valid[NUM_PORTS-1:0]),
+  .qm_sch_deq_ready       (qm_sch_deq_ready[NUM_PORTS-1:0]),
+  .sch_qm_deq_class       (sch_qm_deq_class[NUM_PORTS-1:0]),
+  .sch_qm_deq_pmac        (sch_qm_deq_pmac[NUM_PORTS-1:0]),
+  .sch_qm_deq_discard     (sch_qm_deq_discard[NUM_PORTS-1:0]),
+  .sch_mac_hold           (sch_mac_hold),
+  .mac_sch_preempt_active (mac_sch_preempt_active),
+  .xgmii_clk              (xgmii_clk),
+  .xgmii_txd              (xgmii_txd),
+  .xgmii_txc              (xgmii_txc)
+);
