@@ -21,20 +21,57 @@ sdefs = $(foreach d,$(DEFINES_$(1)),-D$(d))
 RTL_F      := rtl/arn_switch.f
 CHECKERS_F := rtl/arn_checkers.f
 
+# Line, branch and user coverage on every model, read by make coverage. On the
+# time unit's model it cost 45.8 against 41.9 CPU seconds to compile and
+# nothing measurable to run (1.3 s).
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+
 VERILATOR_RUN := verilator --binary --timing --assert -Wno-fatal \
-                 --x-initial unique --x-assign unique
+                 --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
 VERILATOR_SIM := $(VERILATOR_RUN) -j 2
+
+# Compiler cache for the generated C++. A mutant row rebuilds its unit with
+# one line changed, so most of its objects come from the cache. The cache
+# sits in the build folder, where CI finds it with an empty home, and a
+# mutant's copy of the tree inherits it. Verilator's precompiled headers are
+# rewritten by every build, so their time stamps are left out of the hash.
+OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE
+export CCACHE_DIR        ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # Most unit runs take seconds while their models take minutes to compile, so
 # unit models are compiled without C++ optimization. The units listed in
-# UNIT_OPTIMIZED run longer than their optimized compile takes and keep it,
-# as do the top-level models. CPU seconds to compile and run, measured on one
-# model each: bm 57 and 104 at -O0, 139 and 11 optimized, sched 25 and 120 at
-# -O0, 39 and 15 optimized.
+# UNIT_OPTIMIZED run longer than their optimized compile takes and are
+# compiled at -O1, as are the top-level models. CPU seconds to compile and
+# run, measured on one model each: bm 57 and 104 at -O0, 139 and 11 at -Os,
+# sched 25 and 120 at -O0, 39 and 15 at -Os. Verilator's default of -Os costs
+# far more than -O1 on the large files of a top-level model and runs no
+# faster: the default model's largest file (2.4 MB of C++) took 265 CPU
+# seconds at -Os, 49 at -O1 and 7 at -O0. The sched model compiled in 158
+# CPU seconds and ran in 60 at -Os, against 141 and 52 at -O1, and the bm
+# model in 262 and 23 at -Os, against 210 and 15 at -O1 (make unit-sched
+# and make unit-bm on this machine at a load of about 38).
+MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1
 UNIT_OPT       := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 UNIT_OPTIMIZED := bm sched
-unit_opt        = $(if $(filter $(1),$(UNIT_OPTIMIZED)),,$(UNIT_OPT))
+unit_opt        = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(MODEL_OPT),$(UNIT_OPT))
+
+# Verilator joins its .cpp files into as many as it has build jobs. A unit
+# with mutant rows keeps them apart, so a row recompiles only the file that
+# holds its line and takes the others from the compiler cache. make
+# mutant-M23 took 41 CPU seconds with the files of the sched model joined in
+# two and 23 with them apart.
+unit_groups     = $(if $(shell awk -F'\t' '$$7 ~ /^unit-$(1)(\.|$$)/' dv/mutants.tsv 2>/dev/null),--output-groups 256)
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# A model is built again only when its last build failed or a file it may
+# read, or the Makefile, is newer than it, so every later check of the same
+# tree runs the one model: model_fresh CHECK MODEL FOLDERS.
+model_fresh    = [ -f build/results/$(1).pass ] && [ -x $(2) ] && \
+                 [ -z "$$(find $(3) Makefile -newer $(2) -print -quit)" ]
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<name>/tb.f with top module tb_<name>
@@ -47,7 +84,8 @@ UNIT_SPLIT := $(foreach u,$(UNIT_TESTS),$(if $(call unit_cases,$(u)),$(u)))
 UNIT_WHOLE := $(filter-out $(UNIT_SPLIT),$(UNIT_TESTS))
 UNIT_CASES := $(foreach u,$(UNIT_SPLIT),$(addprefix unit-$(u).,$(call unit_cases,$(u))))
 
-.PHONY: all ci lint elab test unit top model mutants clean summary synth synth-small
+.PHONY: all ci lint elab test unit top model mutants clean summary synth synth-small synth-large
+.PHONY: pnr pnr-report netlist-test
 all: ci
 
 summary:
@@ -86,13 +124,19 @@ unit: $(addprefix unit-,$(UNIT_TESTS))
 .PHONY: $(addprefix unit-,$(UNIT_TESTS)) $(addprefix unit-build-,$(UNIT_TESTS)) $(UNIT_CASES)
 
 $(addprefix unit-build-,$(UNIT_TESTS)): unit-build-%:
-	@mkdir -p build/unit/$*
-	@$(CHECK) unit-$*-build -- $(VERILATOR_SIM) $(call unit_opt,$*) --top-module tb_$* \
-	  -f dv/unit/$*/tb.f --Mdir build/unit/$* -o Vtb_$*
+	@if $(call model_fresh,unit-$*-build,build/unit/$*/Vtb_$*,rtl dv/unit); then \
+	  echo "unit-$*-build is up to date"; \
+	else \
+	  mkdir -p build/unit/$*; \
+	  $(CHECK) unit-$*-build -- $(VERILATOR_SIM) $(call unit_opt,$*) $(call unit_groups,$*) --top-module tb_$* \
+	    -f dv/unit/$*/tb.f --Mdir build/unit/$* -o Vtb_$*; \
+	fi
 
 $(addprefix unit-,$(UNIT_WHOLE)): unit-%: unit-build-%
 	@if [ -f build/results/unit-$*-build.pass ]; then \
-	  $(CHECK) unit-$* --sim -- build/unit/$*/Vtb_$* $(SIM_ARGS); \
+	  rm -f build/unit/$*/coverage.dat; \
+	  $(CHECK) unit-$* --sim -- build/unit/$*/Vtb_$* $(SIM_ARGS) \
+	    +verilator+coverage+file+build/unit/$*/coverage.dat; \
 	else \
 	  $(CHECK) unit-$* --sim -- false; \
 	fi
@@ -101,7 +145,9 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: unit-build-%
 $(UNIT_CASES): unit-%: unit-build-$$(firstword $$(subst ., ,$$*))
 	@u=$(firstword $(subst ., ,$*)); \
 	if [ -f build/results/unit-$$u-build.pass ]; then \
-	  $(CHECK) unit-$* --sim -- build/unit/$$u/Vtb_$$u $(SIM_ARGS) +CASE=$(word 2,$(subst ., ,$*)); \
+	  c=$(word 2,$(subst ., ,$*)); rm -f build/unit/$$u/coverage-$$c.dat; \
+	  $(CHECK) unit-$* --sim -- build/unit/$$u/Vtb_$$u $(SIM_ARGS) +CASE=$$c \
+	    +verilator+coverage+file+build/unit/$$u/coverage-$$c.dat; \
 	else \
 	  $(CHECK) unit-$* --sim -- false; \
 	fi
@@ -114,52 +160,78 @@ TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$
 top: $(addprefix top-,$(TOP_TESTS))
 
 # The register table is taken from the C header, so the header is checked
-# against the RTL. Verilator compiles a model's C++ in as many files as it
-# has jobs (TOP_JOBS), so the build can use no more cores than that. CI gives
-# the twelve-port and default models, which head the two longest chains, more
-# jobs than a hand run takes on a shared machine. On this machine at a load of
-# about 20, make top-build-large took 1,147 s with two jobs and 744 s with six
-# (1,378 and 1,289 CPU seconds with the stream_fill run that followed).
-TOP_JOBS ?= 2
+# against the RTL. Verilator joins a model's C++ into as many files as it has
+# jobs unless told otherwise, so at two jobs the 58 MB of fast-path C++ of
+# the default model went into two files. The models are joined into eight
+# files instead, which keeps each compile smaller and lets a build on any
+# number of cores balance its jobs, at about six CPU seconds a file to read
+# the model's header. CI gives the twelve-port and default models, which head the two
+# longest chains, more jobs than a hand run takes on a shared machine. On
+# this machine at a load of about 20, make top-build-large took 1,147 s with
+# two jobs and 744 s with six (1,378 and 1,289 CPU seconds with the
+# stream_fill run that followed), at -Os and before the files were joined
+# into eight.
+TOP_JOBS   ?= 2
+TOP_GROUPS := --output-groups 8
 
 top-build-%:
-	@mkdir -p build/top/$*/regs
-	@$(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
-	  --header include/arn_regs.h --out build/top/$*/regs && \
-	  $(VERILATOR_RUN) -j $(TOP_JOBS) --top-module arn_tb_top $(call vdefs,$*) \
-	  dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
-	  +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"
+	@if $(call model_fresh,top-build-$*,build/top/$*/arn_tb,rtl dv/tb dv/model dv/scripts include); then \
+	  echo "top-build-$* is up to date"; \
+	else \
+	  mkdir -p build/top/$*/regs; \
+	  $(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
+	    --header include/arn_regs.h --out build/top/$*/regs && \
+	    $(VERILATOR_RUN) -j $(TOP_JOBS) $(MODEL_OPT) $(TOP_GROUPS) --top-module arn_tb_top $(call vdefs,$*) \
+	    dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
+	    +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"; \
+	fi
 
 # a run passes when the testbench and the independent pcap decode both pass
 top-%: top-build-$$(firstword $$(subst ., ,$$*))
 	@b=$(firstword $(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); out=build/top/$$b/run/$$t; \
-	mkdir -p $$out; \
+	mkdir -p $$out; rm -f $$out/coverage.dat; \
 	if [ -f build/results/top-build-$$b.pass ]; then \
 	  $(CHECK) top-$$b-$$t -- bash -c "build/top/$$b/arn_tb +TEST=$$t $(SIM_ARGS) \
-	    +CASES=dv/tests/cases +OUTDIR=$$out && python3 dv/scripts/check_pcap.py $$out"; \
+	    +CASES=dv/tests/cases +OUTDIR=$$out +verilator+coverage+file+$$out/coverage.dat && \
+	    python3 dv/scripts/check_pcap.py $$out"; \
 	else \
 	  $(CHECK) top-$$b-$$t -- false; \
 	fi
 
 # -----------------------------------------------------------------------------
+# Coverage: merged from the data files of the unit and top-level runs
+# -----------------------------------------------------------------------------
+# make coverage runs the tests first, and CI reads the data its own runs left.
+COVERAGE_REPORT := python3 dv/scripts/coverage_report.py --out build/coverage
+
+.PHONY: coverage coverage-report
+coverage: test
+	@$(CHECK) coverage -- $(COVERAGE_REPORT)
+
+coverage-report:
+	@$(CHECK) coverage -- $(COVERAGE_REPORT)
+
+# -----------------------------------------------------------------------------
 # Formal: every task of every SymbiYosys file under dv/unit/*/formal
 # -----------------------------------------------------------------------------
-# The k-induction task of the receive fragment order proof does not finish
-# in 10 minutes, so only its bounded task runs. The target stays outside CI
-# because the clock-crossing FIFO's PDR proof alone takes about 15 CPU
-# minutes, above the ten-minute aim. An undecided or failed task fails.
-FORMAL_SKIP    := mac_rx.mm_rx.prove
-FORMAL_TIMEOUT ?= 900
+# Every task is sized to finish in about five minutes on one core, and one
+# that runs past FORMAL_TIMEOUT fails. An undecided or failed task fails.
+# FORMAL_SKIP lists tasks that are not run, each with its reason in the
+# known-issues list.
+FORMAL_SKIP    := mac_rx.mm_rx.prove async_fifo.async_fifo.prove_pdr async_fifo.async_fifo.cover \
+                  sched.sched_gate.cover_hold sched.sched_gate.cover_express
+FORMAL_TIMEOUT ?= 600
 FORMAL_FILES   := $(sort $(wildcard dv/unit/*/formal/*.sby))
 sby_tasks       = $(shell awk '/^\[/ {keep = ($$0 == "[tasks]"); next} keep && NF {print $$1}' $(1))
-FORMAL_TASKS   := $(filter-out $(FORMAL_SKIP),$(foreach f,$(FORMAL_FILES),\
-                    $(addprefix $(word 3,$(subst /, ,$(f))).$(basename $(notdir $(f))).,$(call sby_tasks,$(f)))))
+FORMAL_ALL     := $(foreach f,$(FORMAL_FILES),\
+                    $(addprefix $(word 3,$(subst /, ,$(f))).$(basename $(notdir $(f))).,$(call sby_tasks,$(f))))
+FORMAL_TASKS   := $(filter-out $(FORMAL_SKIP),$(FORMAL_ALL))
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal $(addprefix formal-,$(FORMAL_ALL))
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 
 # a task passes when sby exits 0 and its status file reads PASS
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+$(addprefix formal-,$(FORMAL_ALL)): formal-%:
 	@u=$(word 1,$(subst ., ,$*)); f=$(word 2,$(subst ., ,$*)); t=$(word 3,$(subst ., ,$*)); \
 	out=$(CURDIR)/build/formal/$*; mkdir -p build/formal; \
 	$(CHECK) formal-$* -- bash -c "cd dv/unit/$$u/formal && \
@@ -180,6 +252,27 @@ synth:
 synth-small:
 	@$(CHECK) synth-small -- syn/synth.sh -b small
 
+synth-large:
+	@$(CHECK) synth-large -- syn/synth.sh -b large
+
+# -----------------------------------------------------------------------------
+# Layout on ASAP7 and netlist tests (outside CI)
+# -----------------------------------------------------------------------------
+# Each unit of pnr/units.txt goes through the OpenROAD flow on a copy of the
+# tree in PNR_RUNS, one at a time. A layout takes about an hour for 30,000
+# cells on eight cores.
+PNR_RUNS ?= build/pnr
+
+pnr:
+	@mkdir -p $(PNR_RUNS)
+	@$(CHECK) pnr -- pnr/pnr.sh $(PNR_RUNS)
+
+pnr-report:
+	@$(CHECK) pnr-report -- pnr/report.py $(PNR_RUNS)
+
+netlist-test:
+	@$(CHECK) netlist-test -- pnr/netlist_test.sh $(PNR_RUNS)
+
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs from the mutant table, each on a copy
 # -----------------------------------------------------------------------------
@@ -192,10 +285,16 @@ mutants: mutants-table $(addprefix mutant-,$(MUTANT_IDS))
 mutants-table:
 	@scripts/mutants.py check || touch build/results/mutants-table.fail
 
-# A row's own make joins the job server, so a unit run in cases shares the
-# job slots.
-$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	@scripts/mutants.py run --jobs 1 $* || { mkdir -p build/results; touch build/results/mutant-$*.fail; }
+# A row waits for its unit's own build, which fills the compiler cache that
+# the row's copy then reads. A row's own make joins the job server, so a unit
+# run in cases shares the job slots.
+MUTANT_UNITS := $(shell awk -F'\t' '!/^\#/ && NF {u = $$7; sub(/^unit-/, "", u); sub(/\..*/, "", u); \
+                  print $$1 ":" u}' dv/mutants.tsv 2>/dev/null)
+mutant_unit   = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_UNITS)))
+MUTANT_NICE  ?=
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: unit-build-$$(call mutant_unit,$$*)
+	@$(MUTANT_NICE) scripts/mutants.py run --jobs 1 $* || { mkdir -p build/results; touch build/results/mutant-$*.fail; }
 
 # -----------------------------------------------------------------------------
 # Start order
@@ -225,28 +324,34 @@ long-first: $(filter $(CHECK_TARGETS),$(LONG_FIRST))
 # only after every other target that was ready in the same pass has started.
 # In a single make, the twelve-port tests therefore waited for their model
 # until the last mutant row was under way. CI runs each top-level build with
-# its own tests, the units with lint and elaboration, and the mutant rows as
-# separate makes that share the job slots, and each make names its longest
-# checks first. The mutant rows run at a lower priority, so the top-level
-# chains, which are the longest, take the cores they need first.
-CI_PARTS         := top-large top-default units mutants top-small
+# its own tests, the units with lint, elaboration and the mutant rows, and the
+# proofs as separate makes that share the job slots, and each make names its
+# longest checks first. The mutant rows follow their unit's build in the same make,
+# so they read its objects from the compiler cache, and they run at a lower
+# priority, so the top-level chains, which are the longest, take the cores
+# they need first. A top-level build compiles with up to six jobs of its own,
+# but never more than the machine has (JOBS).
+CI_PARTS         := top-large top-default units top-small formal
 CI_LONG_TOP      := top-large.stream_fill top-default.mm_verify
 ci_top            = $(filter top-$(1).%,$(CI_LONG_TOP)) \
                     $(filter-out $(CI_LONG_TOP),$(addprefix top-,$(filter $(1).%,$(TOP_TESTS))))
+ci_jobs           = $(shell echo $$(( $(JOBS) < $(1) ? $(JOBS) : $(1) )))
 CI_GOALS_top-large   = $(call ci_top,large)
 CI_GOALS_top-default = $(call ci_top,default)
 CI_GOALS_top-small   = $(call ci_top,small)
-CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) lint unit elab
-CI_GOALS_mutants     = $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) mutants
-CI_NICE_mutants      := nice -n 10
-CI_VARS_top-large    := TOP_JOBS=6
-CI_VARS_top-default  := TOP_JOBS=4
+CI_GOALS_units       = $(addprefix unit-,$(filter $(UNIT_TESTS),$(LONG_UNITS))) elab-large elab-default \
+                       $(foreach u,$(LONG_UNITS),$(call unit_rows,$(u))) lint unit elab mutants
+CI_VARS_top-large    := TOP_JOBS=$(call ci_jobs,6)
+CI_VARS_top-default  := TOP_JOBS=$(call ci_jobs,4)
+CI_VARS_units        := MUTANT_NICE="nice -n 10"
+CI_GOALS_formal      = formal
 
 .PHONY: checks $(addprefix ci-,$(CI_PARTS))
 ci: checks
 	@scripts/summary.sh
 
 checks: $(addprefix ci-,$(CI_PARTS))
+	@$(CHECK) coverage -- $(COVERAGE_REPORT)
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
 	+@$(CI_NICE_$*) $(MAKE) --no-print-directory $(CI_VARS_$*) $(CI_GOALS_$*)

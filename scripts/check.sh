@@ -5,7 +5,8 @@
 # usage: scripts/check.sh NAME [--sim] -- COMMAND...
 # A simulation check passes only when it exits 0 and its last line is PASS.
 # A failing check that the known-issues list names is recorded as known.
-# Start and end times go to build/logs/times.tsv, one line per check.
+# Start and end times, wall and CPU seconds (user and system time of the
+# command and its children) go to build/logs/times.tsv, one line per check.
 set -u
 name=$1; shift
 sim=0
@@ -16,10 +17,14 @@ mkdir -p build/logs build/results
 log=build/logs/$name.log
 rm -f build/results/"$name".*
 
+cpu_file=build/logs/$name.cpu
 start=$(date +%s.%N)
-"$@" >"$log" 2>&1
+TIMEFORMAT='%3U %3S'
+{ time "$@" >"$log" 2>&1; } 2>"$cpu_file"
 rc=$?
 end=$(date +%s.%N)
+cpu=$(awk 'NF == 2 {printf "%.1f", $1 + $2}' "$cpu_file")
+rm -f "$cpu_file"
 verdict=pass
 if [ $rc -ne 0 ]; then
   verdict=fail
@@ -32,7 +37,9 @@ if [ $verdict = fail ] && grep -q "\`\`$name\`\`" doc/known_issues.rst 2>/dev/nu
 fi
 
 touch build/results/"$name".$verdict
-printf '%s\t%.1f\t%.1f\t%s\n' "$name" "$start" "$end" "$verdict" >>build/logs/times.tsv
+awk -v name="$name" -v start="$start" -v end="$end" -v verdict="$verdict" -v cpu="${cpu:-0}" \
+  'BEGIN {printf "%s\t%.1f\t%.1f\t%s\t%.1f\t%.1f\n", name, start, end, verdict, end - start, cpu}' \
+  >>build/logs/times.tsv
 printf '%-40s %s\n' "$name" "$verdict"
 [ $verdict = fail ] && tail -n 20 "$log" | sed 's/^/    /'
 exit 0

@@ -28,6 +28,7 @@ import sys
 import time
 
 TABLE = "dv/mutants.tsv"
+COVERAGE_CONFIG = "dv/coverage.vlt"
 # Wall-clock bound on one row, only against a hung run. The shared CI machine
 # has run one bm row for 20 minutes, so the bound sits well above that.
 TIMEOUT = 3600
@@ -176,26 +177,65 @@ def draw(unit, count, since=None, only=None):
     print(f"drew {len(picked)} mutants for {unit}")
 
 
+def unit_sources(unit):
+    """The unit's own testbench folder and every dv folder its file list names."""
+    folders = {os.path.join("dv", "unit", unit)}
+    for token in open(os.path.join("dv", "unit", unit, "tb.f")).read().split():
+        token = token.split("+incdir+")[-1]
+        if token.startswith("dv/"):
+            folders.add(os.path.dirname(token) if os.path.isfile(token) else token)
+    return sorted(folders)
+
+
+def copy_tree(unit, work):
+    """Copy what a unit run reads: the RTL, the unit's testbench, the make and
+    check scripts, the coverage configuration of every model build, the
+    known-issues list that check.sh consults and the table, from which the
+    Makefile takes the unit's build options."""
+    items = ["rtl", "Makefile", os.path.join("scripts", "check.sh"), COVERAGE_CONFIG, KNOWN,
+             TABLE] + unit_sources(unit)
+    for item in items:
+        target = os.path.join(work, item)
+        if os.path.isdir(item):
+            shutil.copytree(item, target)
+        elif os.path.exists(item):
+            os.makedirs(os.path.dirname(target), exist_ok=True)
+            shutil.copy(item, target)
+
+
+def run_make(test, work):
+    """Run the row's test in its copy. Returns the CPU seconds of the make and
+    its children, or None on a wall-clock time-out."""
+    process = subprocess.Popen(["make", "-s", test], cwd=work, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
+    deadline = time.time() + TIMEOUT
+    while True:
+        pid, _, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = 0
+            return usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(process.pid, 9)
+            os.wait4(process.pid, 0)
+            process.returncode = -9
+            return None
+        time.sleep(0.5)
+
+
 def run_one(row):
     ident, path, number, kind, old, new, test = row
     work = os.path.join("build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ("rtl", "dv", "scripts", "syn", "doc", "Makefile"):
-        source = os.path.join(".", item)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(work, item))
-        elif os.path.exists(source):
-            shutil.copy(source, os.path.join(work, item))
+    copy_tree(test[len("unit-"):].partition(".")[0], work)
     if not apply_row(row, work):
-        return ident, "fail", f"{path}:{number} no longer holds the drawn text"
-    try:
-        subprocess.run(["make", "-s", test], cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
+        return ident, "fail", f"{path}:{number} no longer holds the drawn text", 0.0
+    cpu = run_make(test, work)
+    if cpu is None:
         prune(work)
-        return ident, "fail", "wall-clock time-out, not a kill"
+        return ident, "fail", "wall-clock time-out, not a kill", 0.0
     try:
-        return verdict_of(ident, work, test)
+        return (*verdict_of(ident, work, test), cpu)
     finally:
         prune(work)
 
@@ -313,8 +353,8 @@ def relocate():
 
 def timed_run(row):
     start = time.time()
-    ident, verdict, note = run_one(row)
-    return ident, verdict, note, start, time.time()
+    ident, verdict, note, cpu = run_one(row)
+    return ident, verdict, note, start, time.time(), cpu
 
 
 def prune(work):
@@ -394,6 +434,8 @@ def check():
 
 def run(idents, jobs):
     rows = read_table()
+    # every copy compiles into the tree's one cache, so rows of a unit share it
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
     os.makedirs("build/results", exist_ok=True)
     equivalent, _ = read_equivalent()
     known = open(KNOWN).read() if os.path.exists(KNOWN) else ""
@@ -404,7 +446,7 @@ def run(idents, jobs):
             open(f"build/results/mutant-{ident}.fail", "w").close()
         rows = [r for r in rows if r[0] in idents]
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict, note, start, end in pool.map(timed_run, rows):
+        for ident, verdict, note, start, end, cpu in pool.map(timed_run, rows):
             if note == "survived" and ident in equivalent:
                 status, reason = equivalent[ident]
                 how = {"eqy": "proved equivalent with eqy", "yosys": "proved equivalent with Yosys"}
@@ -422,7 +464,7 @@ def run(idents, jobs):
             open(f"build/results/mutant-{ident}.{verdict}", "w").close()
             os.makedirs("build/logs", exist_ok=True)
             with open("build/logs/times.tsv", "a") as times:
-                times.write(f"mutant-{ident}\t{start:.1f}\t{end:.1f}\t{verdict}\n")
+                times.write(f"mutant-{ident}\t{start:.1f}\t{end:.1f}\t{verdict}\t{end - start:.1f}\t{cpu:.1f}\n")
             print(f"{'mutant-' + ident:40s} {verdict} ({note})")
 
 
