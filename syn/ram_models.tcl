@@ -8,23 +8,33 @@ set ram_clk_to_q_ps 300
 set ram_setup_ps    100
 set ram_hold_ps     0
 
-# port name, direction and width parameter of each wrapper
+# port name, direction, width parameter and clock of each wrapper
 set ram_ports(arn_ram_1rw) {
-  {clk     input  1}
-  {en      input  1}
-  {we      input  1}
-  {addr    input  AW}
-  {wdata   input  WIDTH}
-  {rdata   output WIDTH}
+  {clk     input  1     -}
+  {en      input  1     clk}
+  {we      input  1     clk}
+  {addr    input  AW    clk}
+  {wdata   input  WIDTH clk}
+  {rdata   output WIDTH clk}
 }
 set ram_ports(arn_ram_1r1w) {
-  {clk     input  1}
-  {rd_en   input  1}
-  {rd_addr input  AW}
-  {rd_data output WIDTH}
-  {wr_en   input  1}
-  {wr_addr input  AW}
-  {wr_data input  WIDTH}
+  {clk     input  1     -}
+  {rd_en   input  1     clk}
+  {rd_addr input  AW    clk}
+  {rd_data output WIDTH clk}
+  {wr_en   input  1     clk}
+  {wr_addr input  AW    clk}
+  {wr_data input  WIDTH clk}
+}
+set ram_ports(arn_ram_2clk) {
+  {wr_clk  input  1     -}
+  {wr_en   input  1     wr_clk}
+  {wr_addr input  AW    wr_clk}
+  {wr_data input  WIDTH wr_clk}
+  {rd_clk  input  1     -}
+  {rd_en   input  1     rd_clk}
+  {rd_addr input  AW    rd_clk}
+  {rd_data output WIDTH rd_clk}
 }
 
 # ---------------------------------------------------------------------------
@@ -44,7 +54,7 @@ proc ram_param_value {text} {
 # ---------------------------------------------------------------------------
 # Liberty text of one pin or bus
 # ---------------------------------------------------------------------------
-proc ram_lib_pin {name direction width} {
+proc ram_lib_pin {name direction width clock} {
   global ram_clk_to_q_ps ram_setup_ps ram_hold_ps
   set text ""
   if {$width == 1} {
@@ -54,14 +64,14 @@ proc ram_lib_pin {name direction width} {
     append text "      bus_type : bus_$width;\n"
   }
   append text "      direction : $direction;\n"
-  if {$name eq "clk"} {
+  if {$clock eq "-"} {
     append text "      clock : true;\n"
     append text "      capacitance : 2.0;\n"
   } elseif {$direction eq "input"} {
     append text "      capacitance : 1.0;\n"
     foreach {type value} [list setup_rising $ram_setup_ps hold_rising $ram_hold_ps] {
       append text "      timing () \{\n"
-      append text "        related_pin : \"clk\";\n"
+      append text "        related_pin : \"$clock\";\n"
       append text "        timing_type : $type;\n"
       append text "        rise_constraint (scalar) { values (\"$value\"); }\n"
       append text "        fall_constraint (scalar) { values (\"$value\"); }\n"
@@ -70,7 +80,7 @@ proc ram_lib_pin {name direction width} {
   } else {
     append text "      max_capacitance : 100.0;\n"
     append text "      timing () \{\n"
-    append text "        related_pin : \"clk\";\n"
+    append text "        related_pin : \"$clock\";\n"
     append text "        timing_type : rising_edge;\n"
     append text "        cell_rise (scalar) { values (\"$ram_clk_to_q_ps\"); }\n"
     append text "        cell_fall (scalar) { values (\"$ram_clk_to_q_ps\"); }\n"
@@ -90,7 +100,7 @@ proc ram_lib_pin {name direction width} {
 proc arn_ram_models {out} {
   global ram_ports
 
-  set dump [yosys tee -q -s result.string dump t:arn_ram_1rw t:arn_ram_1r1w]
+  set dump [yosys tee -q -s result.string dump t:arn_ram_1rw t:arn_ram_1r1w t:arn_ram_2clk]
 
   # size of every RAM instance
   set sizes [dict create]
@@ -170,7 +180,7 @@ proc arn_ram_models {out} {
     # stub
     set ports {}
     foreach port $ram_ports($type) {
-      lassign $port name direction key
+      lassign $port name direction key clock
       set bits [dict get $widths $key]
       if {$bits == 1} {
         lappend ports "  $direction $name"
@@ -190,8 +200,8 @@ proc arn_ram_models {out} {
     puts $lib_file "    dont_use : true;"
     puts $lib_file "    dont_touch : true;"
     foreach port $ram_ports($type) {
-      lassign $port name direction key
-      puts -nonewline $lib_file [ram_lib_pin $name $direction [dict get $widths $key]]
+      lassign $port name direction key clock
+      puts -nonewline $lib_file [ram_lib_pin $name $direction [dict get $widths $key] $clock]
     }
     puts $lib_file "  \}"
   }

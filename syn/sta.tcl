@@ -102,7 +102,7 @@ foreach pin $ram_pins {
   if {[get_property $pin direction] ne "input"} {
     continue
   }
-  if {[get_property $pin name] eq "clk"} {
+  if {[lsearch -exact {clk wr_clk rd_clk} [get_property $pin name]] >= 0} {
     lappend ram_clock_pins $pin
   } else {
     lappend ram_input_pins $pin

@@ -2,7 +2,7 @@
 # =============================================================================
 # synth.sh : synthesize and time each unit on ASAP7
 # =============================================================================
-# usage: syn/synth.sh [-b default|small] [-j JOBS] [unit ...]
+# usage: syn/synth.sh [-b default|small|large] [-j JOBS] [unit ...]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -20,6 +20,7 @@ shift $((OPTIND - 1))
 case $build in
   default) defines="" ;;
   small)   defines="ARN_NUM_PORTS=4 ARN_BUFFER_BYTES=262144 ARN_NUM_STREAMS=256" ;;
+  large)   defines="ARN_NUM_PORTS=12 ARN_BUFFER_BYTES=4194304 ARN_NUM_STREAMS=4096" ;;
   *)       echo "unknown build $build" >&2; exit 2 ;;
 esac
 

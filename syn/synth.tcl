@@ -9,7 +9,13 @@ set period_ps $::env(ARN_PERIOD_PS)
 
 set slang_args [list --top $unit \
   --blackboxed-module arn_ram_1rw \
-  --blackboxed-module arn_ram_1r1w]
+  --blackboxed-module arn_ram_1r1w \
+  --blackboxed-module arn_ram_2clk]
+# ARN_KEEP_HIERARCHY=1 keeps the modules apart, for a per-module cell count.
+set keep_hierarchy [expr {[info exists ::env(ARN_KEEP_HIERARCHY)] && $::env(ARN_KEEP_HIERARCHY)}]
+if {$keep_hierarchy} {
+  lappend slang_args --best-effort-hierarchy
+}
 foreach define $::env(ARN_DEFINES) {
   lappend slang_args -D$define
 }
@@ -69,8 +75,12 @@ close $memory_file
 # -----------------------------------------------------------------------------
 # No abc here and no full-adder extraction, as in the layout flow, so the
 # adders reach the cell mapping below as plain logic.
+set flatten_args [list -flatten]
+if {$keep_hierarchy} {
+  set flatten_args {}
+}
 yosys hierarchy -check -top $unit
-yosys synth -top $unit -flatten -noabc
+yosys synth -top $unit {*}$flatten_args -noabc
 yosys chformal -remove
 yosys delete t:\$print
 yosys rename -wire t:\$_*DFF*
