@@ -37,16 +37,16 @@ The findings of the first review are listed in the following table.
        plus the lookup delay are refused at commit.
      - ``unit-psfp`` cases ``gates`` and ``gate_past``: timestamps on
        either side of every change, across a swap with cycle time extension
-       and a cut, at a random lag up to 1,000 ns, against the schedule
-       model, and ``case_stale`` (lags of 1,010 to 4,000 ns judged closed).
+       and a cut, at a random lag up to 2,000 ns, against the schedule
+       model, and ``case_stale`` (lags of 1,400 to 2,000 ns at intervals of
+       1,000 ns judged exactly, 2,010 to 4,000 ns exactly or closed).
        ``unit-fwd`` checks the verdict is taken exactly
        ``STREAM_GATE_LATENCY`` cycles after the query. Top level:
        ``psfp_gate_lists``, with long frames stamped 10 to 20 ns before
        and short frames 10 to 20 ns after every change across a list swap
        with cycle time extension, internal priority values and
        GateClosedDueToInvalidRx. Every verdict matches the model, and the
-       test fails today on the spread of the receive timestamps
-       (known-issues list).
+       test passes.
    * - DR-2
      - A red jumbo frame of a metered stream is charged cell by cell to a
        queue's reservation while it arrives, so a reserved stream to that
@@ -207,11 +207,14 @@ stands, are listed in the following table.
      - ``make model``: the planned pipeline fails (counterexamples FRER-A to
        FRER-D) and the fixed one passes. ``unit-frer`` cases FRER-A to
        FRER-F, ``back to back`` and ``buffer exhaustion``, the history
-       checker and the SymbiYosys proof of the decision
-       (``dv/unit/frer/formal``). ``unit-bm`` phase ``refund``. Top level:
-       ``frer`` (duplicates on two ports, one copy of each number leaves)
-       and ``frer_exhaust``. Buffer exhaustion with split copies in flight
-       has no top-level test yet.
+       assertion ``a_history_rule``, the k-induction proof of the history
+       rule on ``arn_frer`` as built (``make
+       formal-frer.frer_pipeline.prove``, see C-FRER-2) and the proof of the
+       decision alone (``make formal-frer.frer_history.prove``). ``unit-bm``
+       phase ``refund``. Top level:
+       ``frer`` (duplicates on two ports, one copy of each number leaves),
+       ``frer_exhaust`` and ``frer_split_exhaust`` (a split stream meets an
+       empty shared pool with copies in flight).
    * - R2-2
      - Waiting frames of three cells, alternating with five-cell frames that
        leave, fill three of the four banks under plain rotation, and the
@@ -246,7 +249,45 @@ stands, are listed in the following table.
        added, stopping at zero.
      - ``unit-sched`` case ``cbs idle recovery``.
 
-1.3 Protocol model counterexamples
+1.3 Proofs
+----------
+
+Each SymbiYosys proof guards a case that the tests reach only by chance. The
+proofs are listed in the following table, each with the make target of its
+tasks, which ``make formal`` and CI run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Proof
+     - Case
+     - Make target
+   * - Gate compliance (Egress Scheduler, section 10.1)
+     - A byte of a class, express or preemptable, on the line while the gate
+       of its class is closed at the pins (DR-3)
+     - ``make formal-sched.sched_gate.bmc`` and
+       ``make formal-sched.sched_gate.bmc_frames``. The covers
+       ``cover_hold`` and ``cover_express`` run only by their own targets
+   * - MAC merge transmit order (Port MAC, section 6.1)
+     - A fragment on XGMII out of sequence: a continuation with the wrong
+       frame or fragment count, a preemptable frame started while another
+       is suspended, anything but express frames between two fragments, a
+       fragment ended with the wrong check, or a cut express frame
+     - ``make formal-mac_tx.mm_tx.bmc`` and
+       ``make formal-mac_tx.mm_tx.cover``
+   * - MAC merge receive reassembly (Port MAC, section 6)
+     - A continuation appended to no open frame or with the wrong counts, a
+       frame opened over an open one, an overflowing output queue
+     - ``make formal-mac_rx.mm_rx.bmc`` and ``make formal-mac_rx.mm_rx.cover``
+   * - Clock-crossing FIFO reset handshake
+     - A word read twice, read before it was written since the last joint
+       reset, or overwritten before it is read, under free clocks and resets
+     - ``make formal-async_fifo.async_fifo.prove_depth_2`` (two words, fails,
+       known-issues list). The four-word proof ``prove_pdr`` and the cover
+       ``cover`` run only by their own targets
+
+1.4 Protocol model counterexamples
 ----------------------------------
 
 Each counterexample of the protocol models (Arnhem-TSN Protocol Models,
@@ -292,3 +333,136 @@ section 5) is a directed test of the RTL, as the following table lists.
    * - MM-D
      - Final fragment lost, express traffic continues, then a new frame
      - ``unit-mac_rx`` phase ``MM-D``, top level ``mm_rx_errors``
+
+1.5 Closure findings
+--------------------
+
+Findings of the closure before release 1.0 that were fixed or proved are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C-FRER-1
+     - The FRER sweep and register commands need a slot free of lookaheads,
+       and the bound of one free slot in every ``2 x NUM_CHANNELS + 2``
+       cycles was reasoned only.
+     - medium
+     - The bound is derived from the start spacing of the arbiter (FRER,
+       section 5.2) and asserted in ``arn_frer_checker``, with the wait of a
+       command for its slot.
+     - ``unit-frer`` case ``full load``: runs of 35 lookaheads with one free
+       slot for three sweep rounds, idle functions timed out within one
+       round, commands within their bound. The assertion runs in every
+       top-level test.
+   * - C-FRER-2
+     - The proof of the history rule took the decision logic with its state
+       in a register, so the RAM read two cycles ahead, the forwarding of the
+       last write and frames of one function in consecutive cycles (DR-4,
+       R2-1) were covered by simulation only.
+     - medium
+     - The rule is proved on ``arn_frer`` as built, at a history of 8 with
+       two recovery functions, the reset timeout and the sequence number
+       wrap reachable (FRER, section 9.3), and written as the concurrent
+       assertion ``a_history_rule`` in ``arn_frer_checker``.
+     - ``make formal-frer.frer_pipeline.prove`` (k-induction, depth 4) and
+       ``make formal-frer.frer_pipeline.cover``. The assertion runs in
+       ``unit-frer`` and every top-level test.
+   * - C-PSFP-1
+     - A frame that waits long in its channel FIFO under load reaches its
+       gate query more than 1,000 ns after its timestamp, beyond the states
+       a gate kept, and a conforming frame is then dropped as closed.
+     - high
+     - The worst lag is derived from the receive path, the channel FIFO,
+       the arbiter round at full load and the lookup pipeline (Stream
+       Filtering and Policing, section 2.4), 1,199 ns in the default build
+       and 1,733 ns in the twelve-port build. Each gate keeps an older
+       state, so verdicts are exact up to 2,000 ns with the minimum interval
+       of 1,000 ns unchanged. ``arn_stream_lag_checker`` asserts the bound
+       for every frame and reports the worst lag.
+     - ``unit-psfp`` case ``stale`` and the random lags of case ``gates``.
+       ``make top-default.line_rate``, ``top-default.line_rate_shuffle``
+       and ``top-default.isolation`` with the lags of the Stream Filtering
+       and Policing document, section 2.4. The assertion runs in every
+       top-level test.
+   * - SCH-1
+     - In the twelve-port build a frame start can wait behind
+       ``FRAME_PORT_LIMIT`` busy ports for the read of their longest frame,
+       which the reset value of ``LATENCY_SPREAD`` did not cover, so a frame
+       picked near a close could overrun it.
+     - high
+     - The spread is derived for every port count from 4 to 12 and its reset
+       value follows ``NUM_PORTS`` (7,417 ns at twelve ports, Egress
+       Scheduler, section 6.2.3). The latency probe's bound includes the
+       frame start limit from eleven ports on.
+     - ``unit-sched`` case ``registers`` (reset value of the default
+       build). ``make top-large.gate_close_load``: a class closing under
+       load on twelve ports, with the spread lowered to 1,273 ns for frames
+       of up to 1,518 bytes as section 6.2.3 allows. The reset values of
+       the other builds are derived and not run.
+   * - SCH-2
+     - A ``HOLD_ADVANCE`` above about 550 ns was accepted, but the entry
+       reach of the gate engine cannot honour it, so the list hold rose
+       late.
+     - medium
+     - ``HOLD_ADVANCE`` accepts 0 to 512 ns and refuses larger writes with
+       error. The list conditions under which the hold is on time are
+       specified (Egress Scheduler, section 7.1).
+     - ``unit-sched`` case ``hold advance limit`` (512 ns on time, 513 ns
+       refused).
+   * - BM-1
+     - Many channels alternate released and kept frames while long chains
+       hold the release engine's slots. Closed segments arrive faster than
+       slots free up, and the closed FIFO of 32 entries overflows and loses
+       their cells.
+     - high
+     - Admission refuses every copy of a frame that could close a segment
+       while the closed FIFO has one entry left, so the frame joins the
+       waiting segment (Arnhem-TSN Buffer Manager, section 4.2). The bound
+       checker asserts that the FIFO never overflows.
+     - ``unit-bm`` phase ``closed limit``: every channel alternates dropped
+       and kept frames behind 9,000-byte dropped frames at the full write
+       rate, with every refusal predicted by the testbench's segment model.
+   * - BM-2
+     - A channel starts its next frame before the record of a jumbo frame
+       arrives, so its in-flight count passes its allowance, and a write
+       meets an empty free stack and takes a cell that is not free.
+     - high
+     - A write that finds no free cell is cut, with the rest of its frame.
+       The frame is dropped at its record and counted in RX_QUEUE_FULL,
+       and the channel's chain stays whole (Arnhem-TSN Buffer Manager,
+       section 2.2).
+     - ``unit-bm`` phase ``last cells``: a 9,000-byte frame and at once a
+       60-byte frame on one channel with 100 cells free, every cut word
+       predicted by the testbench. ``make top-default.pool_last_cells``: a
+       jumbo frame and the next frame back to back at 287, 3, 1 and 0 free
+       cells, every frame delivered or counted and the buffer back at its
+       reset counts.
+   * - BM-3
+     - A reservation lowered under traffic keeps its earlier charges, and
+       the counters afterwards were not specified.
+     - medium
+     - The counters after the write are specified, and charges leave the
+       shared use first and the reservation last (Arnhem-TSN Buffer
+       Manager, section 3.7).
+     - ``unit-bm`` phase ``reservation lower``: the counters read after the
+       write, and every counter back at zero when the queue drains. ``make
+       top-default.reservation_lower``: the same against the admission model
+       of the testbench.
+   * - BM-4
+     - No cell is lost or duplicated, and none is freed before its last
+       reference leaves, was not proved.
+     - high
+     - A shadow owner of every cell is kept by the proof harnesses and by
+       the bound checker ``arn_bm_owner_checker`` (Arnhem-TSN Buffer
+       Manager, section 9). The proof is bounded (known-issues list).
+     - ``make formal-bm.bm_owner.bmc`` (depth 31),
+       ``make formal-bm.bm_owner.bmc_place`` (depth 30) and
+       ``make formal-bm.bm_alloc.bmc`` (depth 29). ``unit-bm`` runs the
+       checker in every phase.

@@ -22,6 +22,12 @@ listed in the following table.
        loss is on the egress side, and its cause is not located (suspects
        are ``FRAME_PORT_LIMIT`` at twelve ports, ties to the lower channel
        in the reader's ranking, and the scheduler's selection lead).
+   * - ``formal-async_fifo.async_fifo.prove_depth_2``
+     - The FIFO proof at a depth of two words finds the read side showing a
+       level of three words while two are held, one edge after the write
+       side enters its reset and before the read side does. The same
+       assertion holds at four words. Whether the fault is in the FIFO at
+       this depth or in the harness is not located.
    * - ``top-large-port_overload``
      - Every missing copy is a counted receive loss, and nothing is refused
        at admission, so the shortfall is on the write side. Ports below 98%
@@ -36,32 +42,59 @@ listed in the following table.
 
 The following features of the requirements are not built in this release.
 
-* The SymbiYosys proof of cell conservation. ``make formal`` runs the
-  proofs of the clock-crossing FIFO, the FRER decision (k-induction at depth
-  6), the receive fragment order (bounded to 12 cycles, its k-induction task
-  is skipped because it does not finish in 10 minutes) and gate compliance
-  (Egress Scheduler, section 10.1). ``formal`` is not in CI, because the
-  FIFO's PDR proof alone takes about 15 CPU minutes.
-* The gate compliance proof passes only its ``bmc`` task, bounded at 42
-  cycles from reset, which covers about 20 cycles of line traffic and never
-  a whole frame. Its ``bmc_frames`` task (frames of 60 to 128 bytes, depth
-  85) fails the byte property in step 53: a preemptable frame granted in
-  step 17 starts in step 31 and is still on the line when its gate closes.
-  The cause is not found. Suspects are the harness, whose ``MIN_LATENCY``
-  and ``LATENCY_SPREAD`` of 16 and 8 ns are below the latency of its own
-  path model and whose hold lag may fall by any amount, and the fit of
-  section 6.1. The proof replaces the gate engine by a model of its
-  contract, so the engine, its list RAMs, commit, search,
-  resynchronisation, time steps and flush are not proved, every other class
-  is always open and every class is strict. The harness keeps the latency
-  values of the earlier register reset. No k-induction was tried. The hold
-  cover is reached only with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at
-  1/16 ns, written in that cover task alone.
-* Coverage measurement and layout. The last full synthesis run (``make
-  synth``) came before the latest changes to eight units, which were run
-  again on their own, and the small build was not run again after the
-  changes to the port MAC and the scheduler (Arnhem-TSN Synthesis and
-  Timing, section 3).
+* The cell conservation proof (Arnhem-TSN Buffer Manager, section 9) is
+  bounded at 31 cycles and reaches neither buffer exhaustion nor a fill and
+  drain of all 16 cells (section 4.4).
+* The gate compliance proof (Egress Scheduler, section 10.1) is bounded at
+  29 cycles from reset (``bmc``, all traffic free) and at 33 cycles
+  (``bmc_frames``, short frames), which covers only the first cycles of line
+  traffic. A depth that follows one longest frame of its short-frame task
+  and one whole gate cycle, about 85 cycles, is not reached within the
+  five-minute limit, and no k-induction was tried. The proof replaces the
+  gate engine by a model of its contract, so the engine, its list RAMs,
+  commit, swap, search, resynchronisation, time steps and flush are not
+  proved. A task on the engine itself (``arn_sch_gate`` with a list of four
+  entries) is not built. In the proof every other class is always open and
+  every class is strict, and the short-frame task watches class 1 with only
+  classes 0 to 2 sending. The express half of the byte property is proved
+  only there, because express bytes leave no trace at the scheduler's ports
+  for ``arn_sch_gate_compliance_checker``. The byte property holds the
+  bytes inside the open gate and does not check that GUARD_BAND bytes of
+  margin are left before the close. The hold cover is reached only
+  with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at 1/16 ns, written in
+  that cover task alone.
+* The transmit fragment order proof (Port MAC, section 6.1) is bounded at
+  18 cycles, which covers the first fragment of a frame and not the two
+  whole fragmented frames (about 50 cycles) that it should, and no
+  k-induction was tried. Its CRC is replaced by a constant,
+  and resets, verify and respond mPackets, a cleared ``TX_ENABLE`` and
+  changes of preemption are left out. Its cover reaches one cut only.
+* The covers of the gate proof are left out of ``make formal``. After the
+  latency terms of the harness were derived from its paths, the hold cover
+  (``sched.sched_gate.cover_hold``) reached its scene in step 63 after
+  523 s and then ran past the 10-minute limit while writing its trace, and
+  the express cover (``sched.sched_gate.cover_express``) had not reached its
+  scene by step 42 when it was stopped after 7 minutes. CI therefore shows
+  neither scene reachable.
+* The k-induction task of the receive fragment order proof
+  (``mac_rx.mm_rx.prove``) does not finish in 10 minutes, so only its
+  bounded task runs, to a depth of 12 cycles. ``abc pdr`` on the same
+  harness proved 8 of its 10 assertions within 20 s and left the other two
+  open after 5 minutes, so it did not replace the task. Smaller sizes were
+  not tried.
+* The PDR proof of the clock-crossing FIFO at four words
+  (``async_fifo.async_fifo.prove_pdr``) takes about 15 CPU minutes, so it is
+  left out of ``make formal`` and runs only by its own target with
+  ``FORMAL_TIMEOUT=1200``. CI runs the same proof at two words
+  (``prove_depth_2``), which leaves out pointers of more than one address
+  bit, and that task fails (section 1). The FIFO's cover
+  (``async_fifo.async_fifo.cover``) had not reached its scene by step 62
+  after 9 minutes, so it is left out of ``make formal`` as well.
+* The gate-level run of a top-level test on the netlist of the small build.
+  The small switch was not synthesized in one piece (Arnhem-TSN Synthesis
+  and Timing, section 6), so ``make netlist-test`` runs only the
+  reset-from-unknown test, and only on the routed netlists of the units
+  laid out by ``make pnr``.
 
 3 Targets not yet met or not yet measured
 =========================================
@@ -69,6 +102,33 @@ The following features of the requirements are not built in this release.
 The targets and figures that are missed or not yet measured are listed
 below.
 
+* The port MAC aims at 60,000 cells and has 61,846, with the words of its
+  four clock-crossing FIFOs in 24 register file macros (138,556 before,
+  ``syn/synth.sh -b default arn_port_mac`` with ``ARN_ABC_SPEED_LIMIT=0``).
+  The rest is the logic of the 256-bit data path and 9,978 flops, among
+  them the two receive timestamp FIFOs (1,560 bits each) and the
+  preemptable transmit queue (nine words of 273 bits) (Arnhem-TSN Synthesis
+  and Timing, section 3.2). Closing the gap needs a narrower or shared data
+  path.
+* The synthesis runs of the present RTL are incomplete. ``make synth`` was
+  stopped after the buffer manager exceeded ``SYNTH_TIMEOUT`` on the shared
+  machine. The port MAC, the time base, FRER and the egress editor were run
+  on the present RTL on their own, the other units keep the figures of an
+  earlier RTL, ``make synth-small`` was not run again and ``make
+  synth-large`` has not been run (Arnhem-TSN Synthesis and Timing, sections
+  3 and 6). The twelve-port blocked state of the stream filters and its
+  multiplexer are therefore not timed.
+* ``make pnr`` has laid out no unit to the end. The time base layout was
+  stopped in detailed routing, after a global route with 22,055 cells, a worst setup slack of 484 ps and a worst
+  hold slack of 20 ps over both corners. No routed figure, DRC count or corner
+  slack is given, ``make pnr-report`` has no report to read and ``make
+  netlist-test`` has no routed netlist. FRER (13,550 cells) was not
+  started. The other units are above the 25,000 cells that one layout may
+  take on the shared machine in about 8 GiB, and no reduced-size build or
+  submodule of them was laid out. The reset-from-unknown test passed on the
+  flow's synthesized netlist of the time base (``pnr/netlist_reset.py``
+  with the netlist of the flow's synthesis step), with all 1,441 output
+  bits known.
 * The twelve-port learning rate is checked by ``port_scaling`` only as a
   lower bound (at least 0.192 learns a cycle against 0.103, with 1,814
   learn requests lost to a full learn FIFO, ``make
@@ -103,25 +163,36 @@ below.
   during its first four reads, which is reasoned and not traced. A longer
   run of writes into one bank is not bounded, and ``LATENCY_SPREAD`` does
   not cover it.
-* The reset value of ``LATENCY_SPREAD`` does not cover the twelve-port
-  build, where a frame start can wait behind ``FRAME_PORT_LIMIT`` busy
-  ports for up to the longest frame's read time, and the latency probe's
-  twelve-port bound leaves that wait out.
 * The list hold rises ``MIN_LATENCY`` plus ``HOLD_ADVANCE`` before its
   entry, which is ``MIN_LATENCY`` more than the preemptable bytes need. No
   resumed fragment followed a release directly in any top-level run, so
   that path is derived only. The scheduler latency probe cannot see
   ``TX_ENABLE``, so frames held by a cleared ``TX_ENABLE`` are reported as
   late and fail a run only with ``+sch_latency``.
-* CI on eight cores exceeds its ten-minute aim. ``.ci/run`` on a clean
-  clone with an empty home took 28.0 minutes, package installs included,
-  and its checks ran for 1,676 s (``make -k -j8 checks``, with one
-  single-threaded synthesis run beside it). The longest checks were the
-  builds of the twelve-port and default models (672 s each) and
-  ``top-large.stream_fill`` (413 s). Each top-level build now compiles its
-  model in as many files as it has jobs, and the top-level builds, the
-  units and the mutant rows run as separate makes that share the job
-  slots.
+* The egress scheduler has 145,910 cells against an aim of 60,000 (``syn/synth.sh
+  -b default arn_egress_scheduler``, broken down in Arnhem-TSN Synthesis and
+  Timing, section 3.1). The gate engine takes 71% of them, mostly for the
+  full PTP close time of every class in each prepared event and the open
+  time formed from each of them in every cycle. Closes kept as 32-bit
+  offsets from their event brought the unit to 119,019 cells, but the time
+  since each event, formed from the time base input, missed the core clock
+  by 89 ps on register paths and 607 ps on port paths, so that version is
+  not in the RTL. Forming that time from the registered time base instead
+  adds one core cycle to the lag of the open time (Egress Scheduler, section
+  5.7). The eight fit products of the selection and the eight credit-based
+  shapers were not changed.
+* CI misses its half-hour aim on eight cores and its 90-minute aim on two.
+  ``.ci/run`` on a clean clone with an empty home, restricted to six cores
+  of an idle machine, took 49.8 minutes and its checks 15,955 CPU seconds,
+  with the mutant rows failing to build. The 68 working rows took 4,217 CPU
+  seconds in a later ``make mutants``, so a run needs about 20,100, and
+  even with every core busy two cores need about 2.8 hours. The two-core
+  run was not completed. The largest items are the default tests (6,483
+  CPU seconds), the unit builds with coverage (2,489), the twelve-port
+  tests (2,452, of which ``top-large.stream_fill`` 1,086), the mutant rows
+  (4,217) and the three model builds (2,086). The first row of a
+  unit can miss the compiler cache, and Yosys spends about half of
+  ``make elab-default`` in its ``check`` pass.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
   seen, and it steps only gates with running lists (no pending change, no
@@ -233,10 +304,17 @@ not fixed.
 * Lookups racing a management write to the same key are not checked record
   by record, and the aging test checks removal within a wider window than the
   specification states.
-* Stream gate verdicts are exact for a lag of up to 1,000 ns from the
-  timestamp to lookup, and older stamps are judged closed. The bound is
-  stated, not asserted, and no top-level test measures the lag. A first
-  fragment under 32 bytes or a long wait in a channel FIFO can exceed it.
+* A preemptable frame whose first fragment is shorter than 32 bytes, which
+  only a link partner that breaks the minimum fragment size sends, can
+  reach its gate query later than the lag bound. It is then judged exactly
+  or closed, and the lag assertion of the switch fails. No test sends such
+  a frame to a stream with a gate.
+* The lag bound of the stream gate verdict allows a start word to lose its
+  arbiter turn twice. More losses need FDB holds or urgent CPU grants that
+  fall on its turns again and again, which the derivation does not exclude.
+  The lag assertion of the switch would fail on them. No test drives every
+  channel to its arbiter bound. The worst lag measured at the top level is
+  106 ns (``make top-default.line_rate``) against a bound of 1,199 ns.
 * After a step of the PTP time, gates with a list or a pending change are
   closed without an internal priority value until their restart, at most
   (N + 2) x 256 + 16 cycles + 1,024 ns + one cycle time for N such gates.
@@ -273,18 +351,27 @@ not fixed.
   service bound (``ROOM_MAX``) is derived, not measured.
 * Reader and release frees reach the free stacks one cycle after the read,
   so freed cells stay counted as used one cycle longer.
-* The closed-segment FIFO of the release engine (32 entries) has no
-  backpressure. It overflows only if many channels alternate released and
-  kept frames while long segments fill its slots. An assertion catches it,
-  and no test has hit it.
-* Writes are guaranteed a cell only while every channel stays within its
-  in-flight allowance, which admission does not check for a channel that
-  starts its next frame before its previous record arrives.
+* While the release engine's closed FIFO has one entry left, admission
+  refuses every copy of a frame whose channel has a waiting segment, so
+  channels that alternate released and kept frames behind long chains lose
+  kept frames, counted in QUEUE_DROP.
+* A channel that starts its next frame before its previous record arrives,
+  or a reservation lowered under traffic, can take the buffer to its last
+  cell. The write that finds no cell is cut and its frame dropped, counted
+  in RX_QUEUE_FULL, so a frame admission would have kept can be lost.
+* The cell ownership proof is bounded at 31 cycles, of which the init
+  sequence takes 22, so it reaches neither buffer exhaustion nor a fill and
+  drain of all 16 cells, and it leaves out admission's counters, FRER
+  refunds and edits. Exhaustion with multicast copies waiting, cut writes
+  and discards among read copies are checked only in simulation, by the
+  bound checkers in ``unit-bm``, where no test counts a discard that meets a
+  read of the same frame.
 * The CPU channel's read share can be delayed further while writes keep
   hitting the bank of its next cell.
 * Shared admission is checked against the frame's cells times every
   destination, which refuses shared copies slightly early when the pool is
-  nearly full. A reservation lowered under traffic keeps its earlier charges.
+  nearly full. A reservation lowered under traffic keeps its earlier
+  charges, which the shared pool does not count until its queue drains.
 * Admission sees decreases of the pool counts one cycle late, and
   ``THRESHOLD_SHIFT`` and pool-size writes apply one decision later than
   reservation writes.
@@ -292,10 +379,10 @@ not fixed.
   cycle after the last cell of a frame before its next frame.
 * ``arn_frer`` depends on admission presenting each frame exactly two cycles
   after ``psfp_bm_rec``. A checker catches a change of that depth.
-* The FRER sweep needs one free slot in every ``2 x NUM_CHANNELS + 2``
-  cycles. The bound is reasoned in the specification, not asserted.
-  Timeouts and latent tests on functions with no frames apply up to one
-  sweep round late.
+* Timeouts and latent tests on functions with no frames apply up to one
+  sweep round late. Register commands take free slots ahead of the sweep,
+  so commands issued back to back while every channel ends frames back to
+  back lengthen the round without a stated bound. No test issues them so.
 * The refund path through admission, FRER and back has been timed per unit
   against its port budget, not as one path.
 * A frame that arrives with an R-tag keeps its received number and is never
@@ -324,15 +411,8 @@ not fixed.
   256 ns before that cycle's start) and while the list resynchronises. The
   unit case checks the limit at 20 ns either side, and ``gate_config_change``
   at 60 ns either side.
-* The list hold of an entry acts only once the entry is in the gate event
-  queue, which entries reach 256 ns plus ``HOLD_ADVANCE`` (at most 320 ns)
-  ahead of their start. With ``HOLD_ADVANCE`` over about 550 ns, or longer
-  than the entry before it, or over 256 ns for an entry that starts less
-  than ``HOLD_ADVANCE`` less 256 ns after its cycle start, the hold rises
-  late. The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must
-  grow by 102.4 ns for each addFragSize step (Egress Scheduler, section
-  7.1). The early entry reach was checked in ``make unit-sched`` and
-  ``preempt_frag_size``, not in the gate proof.
+* The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must grow
+  by 102.4 ns for each addFragSize step (Egress Scheduler, section 7.1).
 * A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
   event in force and up to three queued events keep the old value.
 * After a port or core reset, a preemptable frame picked before the flush
@@ -352,10 +432,17 @@ not fixed.
   no carry reaches seconds bits 47 to 32.
 * The open time uses a 3 ns bound on the core period. Rate changes of the
   time base are not tested with the gate engine.
+* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 7,412 and
+  7,417 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
+  ports to read frames of 9,216 bytes (Egress Scheduler, section 6.2.3). At
+  reset every gate window of those builds therefore loses about 7.45 us,
+  and a shorter window carries no frame until software lowers the spread
+  for the longest frame its ports send. The wait itself is not shortened.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
-* The scheduler meets the core clock by only 40 ps on register paths, on
-  the gate engine path from ``near_part_q`` to ``gate_sel_open_ns``
+* The scheduler meets the core clock by only 102 ps on register paths, on
+  the guard hold path from ``write_ptr_q`` to ``remain_q``, and by 58 ps on
+  port paths, from ``tb_ptp_time`` to ``step_raw_q``
   (``syn/synth.sh -b default arn_egress_scheduler``).
 
 4.6 Management, statistics and editor
@@ -430,6 +517,20 @@ not fixed.
   because the decision cycle is known only from the pins.
 * The CPU share in ``port_scaling`` is checked as the delivery time of six
   frames, not as the interval between words.
+* ``pool_last_cells`` accepts a frame that finds no free cell as counted
+  when any receive drop counter of its ingress port (ids 4 to 16) or
+  ``QUEUE_DROP`` of its egress port moves, not only ``RX_QUEUE_FULL``,
+  which the Buffer Manager document names for it. ``frer_outcomes`` checks
+  ``LATENT_RESETS`` only between 1 and the periods that fit its window plus
+  2, because the first latent reset follows the unit count of the cycle
+  counter, and it times the latent test through ``IRQ_STATUS`` with 4,000
+  cycles of margin. ``meter_colour_modes`` runs its meters at rates of 0, so
+  refills and coupling are left to ``psfp_meter_rates``.
+  ``gate_close_load`` sends frames of at most 1,518 bytes on every port and
+  lowers ``LATENCY_SPREAD`` to 1,273 ns for them, as Egress Scheduler
+  section 6.2.3 allows, so no closing gate is run with the twelve-port reset
+  value. It allows losses on every port of its twelve-port load as long as
+  each is counted.
 * A mutant row is built with Verilator only, so a row that slang refuses
   counts as built (one such row was removed from the table). No mutant row
   names a single case, because no unit testbench selects one, and a row

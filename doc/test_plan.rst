@@ -416,7 +416,81 @@ preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a
                     fragment on the line once the list hold has reached the MAC
                     ends at its first permitted cut, and no preemptable byte
                     reaches the pins between Set-And-Hold-MAC and the release.
+pool_last_cells     Every allowance and cell reservation at 0 and                Writes with no free cell. Jumbo refused one
+                    ``THRESHOLD_SHIFT`` at +7, so frames held by a closed        cell short of its size. Buffer at its last cell
+                    ``ADMIN_GATE`` take the buffer down to 287, 3, 1 and 0 free  and at none.
+                    cells, the last two through a reservation. At each, a
+                    9,216-byte frame and the next frame arrive back to back on
+                    one port for an open port. Each frame arrives intact or is
+                    counted in a drop counter of its ingress port or in
+                    ``QUEUE_DROP``, the jumbo never leaves, and the free cells,
+                    pool counters and in-flight counts return to their values
+                    before the event. The held frames then leave intact, the
+                    buffer reads its reset counts and later traffic is
+                    delivered.
+reservation_lower   A queue's reservation lowered from 100 to 20 to 0 cells and  Reservation below the cells and descriptors in
+                    from 10 to 2 to 0 descriptors while its frames wait behind a use. Charges kept where they were made.
+                    closed gate, with frames before and after each write. After
+                    every frame and write, the queue's four use counters,
+                    ``SHARED_POOL``, ``SHARED_USED``, ``DESC_POOL``,
+                    ``DESC_SHARED_USED`` and the free cells against an admission
+                    model of Buffer Manager sections 3.2, 3.4 and 7, and every
+                    count at zero after the drain.
+admission_refusals  Frames one at a time to one held queue in four phases: a     Refusal by cell reservation, descriptor
+                    cell reservation of 200 with a shared pool of 0, a           reservation, dynamic threshold and empty pool.
+                    descriptor reservation of 3 with a descriptor pool of 0,     A short frame admitted after refusals.
+                    ``THRESHOLD_SHIFT`` at -8, and a shared pool of 300 cells at
+                    +7. Refusals, ``QUEUE_DROP``, the queue and pool counters
+                    and the delivered frames against the admission model, which
+                    names the test that refuses each copy.
+frer_outcomes       One recovery function of history 8: passed, discarded, lost, Every counter of the function. Latent error
+                    out-of-order and rogue numbers, tagless frames with          raised and not raised. Tagless frame passed and
+                    ``TAKE_NO_SEQUENCE`` clear and set, the latent accumulator   eliminated.
+                    read back after two paths and after one, the latent test
+                    below and above ``LATENT_DIFFERENCE`` through
+                    ``IRQ_STATUS``, latent resets, and a reset timeout applied
+                    by the sweep. Counters against the model, ``LATENT_RESETS``
+                    within the count that the periods allow.
+meter_colour_modes  Three meters with zero rates, colour-blind, colour-aware,    Colour-aware mode with untagged frames. Each
+                    and colour-aware with DropOnYellow, each given untagged,     colour in each mode. Drop-eligible frames green
+                    tagged and drop-eligible frames in turn until both buckets   only when colour-blind.
+                    are empty. Colours, stream counters and the DEI of yellow
+                    copies against the meter model.
+gate_close_load     Twelve ports (large build) loaded back to back. Egress port  Class closed with frames waiting under full
+                    0 runs classes 5 and 2, each offered the full line, in       load on twelve ports.
+                    windows of 3 us of a 7-us cycle, with ``LATENCY_SPREAD``
+                    lowered for frames of up to 1,518 bytes. The pin monitor
+                    checks that no byte of either class is at the pins in a
+                    closed period or its guard band and the opening latency of
+                    section 1.1, class 5 sends in every window while its
+                    frames wait,
+                    and the missing copies equal ``QUEUE_DROP``, ``RX_OVERFLOW``
+                    and ``RX_OTHER_ERROR``.
+size_pairs          After learning, seven rounds of a rotation for each of the   Every size class through every port pair
+                    seven frame size classes of section 5.2, every port sending  (``cg_size_pair``).
+                    one frame a round, so every ordered port pair carries one
+                    frame of every class. Counters and every frame against the
+                    model.
+frer_latent         A recovery function with TAKE_NO_SEQUENCE and latent-error   Tagless frames. Latent error.
+                    detection for two paths, fed on one path. No latent error
+                    with no frame and after tagless frames, FRER_LATENT_ERROR
+                    in IRQ_STATUS once ten tagged frames have passed. The eight
+                    recovery counters against the model.
+mm_frag_count       One 9,216-byte preemptable frame to port 0 with twelve       SMD-C fragment counts 0 to 3 of one frame.
+                    64-byte express frames placed 500 ns apart in its egress
+                    time. At least four continuations of the one frame,
+                    ``MM_FRAG_TX`` against the monitor, every frame intact.
 =================== ============================================================ ===============================================
+
+Each of the limits tests (pool_last_cells to gate_close_load) reads one
+plusarg that skews one of its comparisons, to show that the check can fail.
+None is set by a listed run. They are ``+limits_drop_skew=N`` (pool_last_cells,
+frames counted per event), ``+limits_cell_skew=N`` (reservation_lower, the
+shared cells of the model), ``+limits_refusal_skew=N`` (admission_refusals,
+refusals of the model), ``+limits_history=N`` (frer_outcomes, the history
+length of the model), ``+limits_burst_skew=N`` (meter_colour_modes, the
+committed burst of the model) and ``+limits_closed_more_ns=N``
+(gate_close_load, the guard band of the pin monitor).
 
 3 Requirements and review findings
 ==================================
@@ -508,3 +582,125 @@ takes bytes 928 to 935 cut the 1,000-byte frame at 936, and all four placed on
 the edge after it left the frame whole. In ``make top-default.mm_hold``
 ``MM_HOLD`` matched the Set-And-Hold-MAC entries started in all 11 reads, 26
 at the last.
+
+5 Coverage
+==========
+
+5.1 Method
+----------
+
+Every unit and top-level model is built with ``--coverage-line`` and
+``--coverage-user``, and every run of ``make test`` writes its own data file,
+``build/unit/<unit>/coverage.dat`` (``coverage-<case>.dat`` for a unit run in
+cases) or ``build/top/<build>/run/<test>/coverage.dat``. The coverage
+configuration ``dv/coverage.vlt`` leaves the testbenches, the models, the
+bound checkers, the bind files and the latency probes uninstrumented. A
+top-level run that stops on ``$fatal`` writes its data from an exit callback,
+so a failing run still shows what it reached. ``make coverage`` runs the
+tests and then the report, and CI runs the report after its own runs without
+building anything again.
+
+The report merges every data file with ``verilator_coverage`` and joins the
+points of all instances and builds by source position. Verilator 5.052 places
+a line point on each block of statements and a branch point on each arm of an
+``if``, each ``case`` item (the default included) and each arm of a ``?:``.
+The figures are defined as follows.
+
+============ =================================================================
+Figure       Definition
+============ =================================================================
+Lines        Source lines of ``rtl/`` that carry a point, hit when any point
+             on the line was counted
+Branches     ``if`` and ``else`` arms, ``case`` items and ``?:`` arms, hit when
+             counted at least once
+Cover points Bins of the covergroups of the testbench, each hit at least once
+============ =================================================================
+
+Verilator gives no expression or FSM coverage, and toggle coverage is not
+collected. The lcov file of ``--write-info`` mixes block points into its
+branch records, so the figures are taken from the data file. The bound
+checkers (``*_checker.sv``, ``*_bind.sv``) and the latency probes
+(``arn_*_probe*.sv``, ``arn_probe_pkg.sv``) are left out, and so are the lines
+of ``dv/coverage_exclusions.tsv``, each with its reason.
+
+The check ``coverage`` fails when a line or branch figure of a unit or of the
+total is below 90%, when a bin was never hit or its covergroup is not named in
+section 5.2, when a run left no data file (a run whose failure is a known
+issue excepted), or when an exclusion matches no point. On one unit model
+(``make unit-time``) the instrumentation added about 9% to the compile CPU time
+and nothing measurable to the run.
+
+5.2 Cover points
+----------------
+
+The cover points are the covergroups of ``arn_tb_cover``, which is
+instantiated in ``arn_tb_top`` and observes the switch through hierarchical
+references and the XGMII pins. Each bin must be hit by some run. The cover
+points and the tests that are meant to hit them are listed in the following
+table.
+
+===================== ========================================================== ================================
+Covergroup            Counts                                                     Tests
+===================== ========================================================== ================================
+cg_size_pair          Copies handed to the egress reader, by ordered port pair   size_pairs
+                      and frame size class (64, 65 to 127, 128 to 255, 256 to
+                      511, 512 to 1,023, 1,024 to 1,518 and 1,519 to 9,216 bytes
+                      with the FCS), in the eight-port build only. Cross
+                      ``x_pair_size``, 392 bins.
+cg_mm_frag_count      SMD-C fragment count of every continuation a port sends.   mm_frag_count, mm_mixed
+                      Bins ``frag_count[0]`` to ``frag_count[3]``.
+cg_mm_add_frag_size   addFragSize of the port at every cut. Bins                 mm_frag_size, preempt_frag_size
+                      ``add_frag_size[0]`` to ``add_frag_size[3]``.
+cg_mm_cut_edge        A cut after which no later slice of the frame could be     mm_cut_edge
+                      cut, because the rest holds less than a minimum fragment
+                      plus 8 bytes. Bin ``last_cut``.
+cg_gate_op            Egress gate list entries as they fire, by operation, and   gate_hold, preempt_frag_size,
+                      swaps of the operational list at the configuration change. gate_guard_swap,
+                      Bins ``set_gate_states``, ``set_and_hold_mac``,            gate_config_change
+                      ``set_and_release_mac`` and ``list_swap``.
+cg_meter_color        Meter decisions by colour (green, yellow, red) in colour-  psfp_meters, psfp_meter_rates
+                      blind and colour-aware mode. Cross ``x_mode_color``, six
+                      bins.
+cg_frer_outcome       Recovery statistics events by flag. Bins ``passed``,       frer, frer_wrap_timeout,
+                      ``discarded``, ``out_of_order``, ``rogue``, ``lost`` (an   frer_latent
+                      event whose lost count is not zero), ``tagless``,
+                      ``reset`` and ``latent_error``.
+cg_admission_refusal  Copies refused at admission, a refund cycle left out. Bin  buffer_exhaust, flood_load
+                      ``reservation`` when the queue has a cell or descriptor
+                      reservation that the copy does not fit, ``empty_pool``
+                      when the free shared cells or descriptors are fewer than
+                      the copy needs, and ``threshold`` when they suffice but
+                      the queue's shared use has reached the dynamic threshold.
+cg_reset_traffic      Resets asserted under traffic. Bins ``core_mid_traffic``   reset_core, reset_port
+                      (core reset while any port receives or sends a frame),
+                      ``port_mid_receive`` and ``port_mid_transmit`` (port reset
+                      while the port receives or sends).
+===================== ========================================================== ================================
+
+5.3 Figures
+-----------
+
+The figures below come from the ``coverage`` check of ``make checks``, run
+by ``.ci/run`` on a clean clone, over the data of 94 runs (every unit run and
+every top-level run of the three builds, the failing ``port_scaling``,
+``port_overload`` and ``gate_close_load`` included) with the two exclusions of
+``dv/coverage_exclusions.tsv``. Every one of the 493 bins of the cover points
+of section 5.2 was hit. The top-level module ``arn_switch`` holds no
+coverage point of its own. The figures per unit are given in the following
+table.
+
+========== ============== ======== ============== ========
+Unit       Lines          %        Branches       %
+========== ============== ======== ============== ========
+buffer     903 of 903     100.0    336 of 338     99.4
+common     149 of 158     94.3     84 of 86       97.7
+egress     1,436 of 1,443 99.5     455 of 468     97.2
+forward    1,227 of 1,234 99.4     471 of 477     98.7
+frer       380 of 384     99.0     133 of 135     98.5
+mac        1,070 of 1,092 98.0     379 of 384     98.7
+mgmt       617 of 619     99.7     274 of 276     99.3
+psfp       962 of 968     99.4     393 of 399     98.5
+queue      273 of 273     100.0    120 of 120     100.0
+time       181 of 181     100.0    83 of 83       100.0
+total      7,198 of 7,255 99.2     2,728 of 2,766 98.6
+========== ============== ======== ============== ========

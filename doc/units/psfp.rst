@@ -149,44 +149,104 @@ stamped within the lookup lag of that cut is not guaranteed (section 2.4).
 2.4 Verdict at lookup
 ---------------------
 
-Each gate keeps three states with two change times: the previous state, the
-current state from ``T_cur`` and the next state from ``T_next``. The gate
-engine visits one gate a cycle, so each gate once every 256 cycles. A visit
-with the PTP time at or past ``T_next`` moves the states on by one entry and
-loads the entry after the new next one from the pool.
+Each gate keeps four states with their change times: the older state from
+``T_older``, the previous state from ``T_prev``, the current state from
+``T_cur`` and the next state from ``T_next``. The gate engine visits one gate
+a cycle, so each gate once every 256 cycles. A visit with the PTP time at or
+past ``T_next`` moves the states on by one entry and loads the entry after
+the new next one from the pool.
 
 Forwarding sends ``fwd_psfp_gate_query`` with the gate and the frame's
 ingress timestamp in S5, and ``arn_psfp`` answers ``psfp_fwd_gate_verdict``
-exactly ``STREAM_GATE_LATENCY`` (2) cycles later. The verdict is the previous
-state for a timestamp before ``T_cur``, the current state for a timestamp
-from ``T_cur`` and before ``T_next``, and the next state from ``T_next``.
-Timestamps compare as {seconds, nanoseconds}.
-
-The gate also keeps ``T_prev``, the start of the previous state. A timestamp
-before ``T_prev`` is older than every state kept and is judged closed without
-IPV, so a late query is never answered with a wrong open state.
+exactly ``STREAM_GATE_LATENCY`` (2) cycles later. The verdict is the state
+that holds at the timestamp: the older state from ``T_older`` and before
+``T_prev``, the previous state from ``T_prev`` and before ``T_cur``, the
+current state from ``T_cur`` and before ``T_next``, and the next state from
+``T_next``. Timestamps compare as {seconds, nanoseconds}. A timestamp before
+``T_older`` is older than every state kept and is judged closed without IPV,
+so a late query is never answered with a wrong open state.
 
 The verdict is exact when a frame's gate query follows its timestamp by at
-most 1,000 ns and every interval of the schedule is at least the minimum of
-1,000 ns. The engine lags the PTP time by at most one rotation and its
-pipeline, 256 + 8 cycles or 587 ns, which is less than one interval, so the
-next state is loaded before a timestamp can reach it and the engine is never
-more than one entry behind. When the engine has just moved on, ``T_cur`` is
-at most the time of the query and the previous state still covers the
-interval before it, so every timestamp up to one minimum interval before the
-query falls within the states kept. A frame stamped just before a change is
-judged by the state before it, whenever its last word arrives.
+most two minimum intervals (2,000 ns) and every interval of the schedule is
+at least the minimum of 1,000 ns. The engine lags the PTP time by at most one
+rotation and its pipeline, 256 + 8 cycles or 587 ns, which is less than one
+interval, so the next state is loaded before a timestamp can reach it and the
+engine is never more than one entry behind. ``T_cur`` is never later than
+the query, so ``T_prev`` lies at least one interval and ``T_older`` at least
+two intervals before it, and every timestamp up to 2,000 ns before the query
+falls within the states kept. A frame stamped just before a change is judged
+by the state before it, whenever its last word arrives.
 
-The lag from the timestamp to the query is the receive latency of the port
-(Port MAC, section 2.5), the wait of the start word in its channel FIFO and at
-the ingress arbiter, and five cycles to S5. A preemptable frame is stamped at
-its SMD-S and its start word holds its first 32 bytes, which arrive in its
-first fragment when the transmitter keeps the minimum fragment size of IEEE
-Std 802.3br, so the preemptable path adds no wait of its own. A first fragment
-shorter than 32 bytes, which the reassembly accepts, or a long wait in a
-channel FIFO can exceed the bound. Such a frame is judged exactly or closed.
-The lag bound is not asserted, because it depends on the link partner and
-the load, and no top-level test measures it.
+The lag from the timestamp to the query is bounded for every frame of a
+conforming link partner at full load, with every channel holding data,
+jumbo frames on the other channels and the CPU channel taking its share. Its
+parts are listed in the following table.
+
+================================= =============================== ==========================================
+Part                              Bound                           Reason
+================================= =============================== ==========================================
+Receive path                      70 ns                           The start word holds the 32 bytes after the
+                                                                  timestamp point and is written into the
+                                                                  channel FIFO at most 8 XGMII cycles after
+                                                                  the point (Port MAC, section 3.5.4), then
+                                                                  presented within 3 core cycles
+Words ahead in the channel FIFO   12                              A frame is taken only with 4 of the 16
+                                                                  entries free at its SFD (Port MAC,
+                                                                  section 2.4), and earlier frames have all
+                                                                  their words in the FIFO by then
+Arbiter round                     ``4 x NUM_PORTS + 1`` cycles    Between two grants of a requesting channel
+                                                                  every other port channel is granted at most
+                                                                  twice, once in its turn and once as the
+                                                                  remembered channel, and the CPU channel at
+                                                                  most twice, each after a wait of 20 cycles
+Start word                        3 rounds and 8 cycles           A start word held back by start spacing or
+                                                                  an FDB hold is remembered and served in the
+                                                                  next cycle its start may go. It loses its
+                                                                  turn only when another channel is
+                                                                  remembered already, which needs an FDB hold
+                                                                  or an urgent CPU grant in its blocked cycle.
+                                                                  Two such losses and 8 blocked cycles are
+                                                                  allowed
+Arbiter to S5                     5 cycles                        Fixed pipeline (Forwarding, section 1)
+================================= =============================== ==========================================
+
+The bound is therefore 70 ns plus ``15 x (4 x NUM_PORTS + 1) + 13`` core
+cycles of 2.22 ns, which the following table gives for each build. Every
+build stays below the 2,000 ns that the states kept cover.
+
+========= ======= ============ ==========
+Build     Ports   Cycles       Bound
+========= ======= ============ ==========
+small     4       268          666 ns
+default   8       508          1,199 ns
+large     12      748          1,733 ns
+========= ======= ============ ==========
+
+A CPU frame is stamped when its first word is taken, so its lag is the five
+cycles to S5. A preemptable frame is stamped at its SMD-S, and its start word
+is complete in its first fragment when the transmitter keeps the minimum
+fragment size of IEEE Std 802.3br (60 bytes and the mCRC), so the
+preemptable path adds no wait of its own. A first fragment shorter than 32
+bytes, which the reassembly accepts but which a conforming partner never
+sends, makes the start word wait for the next fragment. Such a frame can
+exceed the bound and is then judged exactly or closed.
+
+``arn_stream_lag_checker``, bound into ``arn_forward`` in the switch, asserts
+the bound of its build for the start word of every frame in S5, whether the
+frame has a gate or not, and prints the number of lookups and the worst and
+least lag at the end of every simulation. Lookups within 4,096 cycles of the
+reset or of a step of the PTP time are not checked, because a step moves the
+time against which the lag is measured. The lags measured are listed in the
+following table (default build, seed 1). These tests keep the arbiter far from its
+bound, so the worst lag is the receive path and a short wait.
+
+========================================= ========== ============ ============
+Make target                               Lookups    Worst lag    Least lag
+========================================= ========== ============ ============
+``make top-default.line_rate``            1,928      106 ns       59 ns
+``make top-default.line_rate_shuffle``    810        91 ns        59 ns
+``make top-default.isolation``            2,694      91 ns        59 ns
+========================================= ========== ============ ============
 
 2.5 GateClosedDueToInvalidRx
 ----------------------------

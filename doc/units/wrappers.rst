@@ -127,12 +127,55 @@ default build and from 151,660 um2 to 59,441 um2 in the large build. The FRER
 bank takes more macros than before (16 against 4) because the register
 files are narrower than ``fakeram7_256x256``, but less area.
 
-``make unit-ram`` runs every shape of both wrappers in the default, small and
-large builds with the macros, against an array model with random reads and
-writes, reads and writes of one address in the same cycle, and idle cycles.
-``dv/unit/ram/gen_shapes.py`` lists the shapes from the three builds and
-writes the testbench's lane list. ``dv/unit/ram/tb_flops.f`` runs the same
-testbench on the flop models.
+``make unit-ram`` runs every shape of the three RAM wrappers in the default,
+small and large builds with the macros, against an array model with random
+reads and writes, reads and writes of one address in the same cycle, and
+idle cycles. ``dv/unit/ram/gen_shapes.py`` lists the shapes from the three
+builds and writes the testbench's lane list. ``dv/unit/ram/tb_flops.f`` runs
+the same testbench on the flop models.
+
+2.3 arn_ram_2clk
+----------------
+
+``arn_ram_2clk`` is a two-port register file with a write port on
+``wr_clk`` and a read port on ``rd_clk``, which may be unrelated clocks. It
+holds the words of every clock-crossing FIFO. A read with ``rd_en`` high
+returns the word in ``rd_data`` in the following read cycle. ``rd_data`` is
+undefined after a read cycle with ``rd_en`` low, and a read of an address
+at the same instant as its write returns an undefined word. A caller must
+therefore leave a word unused until the write is known to have happened on
+the read side, as a FIFO does through its synchronized write pointer.
+
+In a build with ``ARN_ASAP7`` defined, an array of more than 1,024 bits and
+at most 128 words is built from one row of the register file macros of
+section 2.2, with ``rclk`` on ``rd_clk`` and ``wclk`` on ``wr_clk``. The
+wrapper picks the macro kind whose row covers ``WIDTH`` in the least area
+among the kinds that hold ``DEPTH`` words, and drives ``wmask_in`` with all
+ones. No hold register is needed, because the read data is undefined after
+a cycle without a read. Smaller or deeper arrays are built in flops by
+``arn_flop_array`` (section 6), followed by a register of ``WIDTH`` flops on
+``rd_clk``. The flop build is also the one used without ``ARN_ASAP7``. The
+arrays of the port MAC's FIFOs in the default build are given in the
+following table.
+
+============ ================ ============================== =============
+FIFO         Width x depth    Macros                         Per port MAC
+============ ================ ============================== =============
+Receive      267 x 16         6 ``fakeregfile_32x46``        2 FIFOs
+Transmit     273 x 16         6 ``fakeregfile_32x46``        2 FIFOs
+============ ================ ============================== =============
+
+Each port MAC thus holds 17,280 FIFO bits in 24 macros of 82.4 um2 each
+(1,978 um2) in place of 17,280 flops.
+
+``make unit-ram`` also runs ``arn_ram_2clk`` with a read clock of 3.236 ns
+against a write clock of 2 ns, on five shapes on which each macro kind and
+both flop cases are chosen in turn, and checks every read that does not
+meet a write of its address at the same instant. ``make unit-async_fifo``
+runs the FIFO with ``ARN_ASAP7`` defined, so its lanes above 1,024 bits
+(32 x 64, 273 x 32 and 266 x 16, close to the receive FIFO) use the macro
+models and the 32-bit lanes of 4 and 16 words use flops.
+``dv/unit/async_fifo/tb_flops.f`` runs the same testbench on the flop build.
 
 3 Synchronizers
 ===============
@@ -184,9 +227,12 @@ Port             Dir    Width        Description
 ``rd_in_reset``  out    1            Read side held in the joint reset
 ================ ====== ============ ==========================================================
 
-``DEPTH`` is a power of two from 4 to 64. The words are held in flops by
-``arn_flop_array`` (section 6), because the ASAP7 flow has no RAM macro with a
-write clock and a read clock of its own.
+``DEPTH`` is a power of two from 4 to 64. The words are held in
+``arn_ram_2clk`` (section 2.3). It is read at every read edge at the address
+that the read pointer holds after that edge, so ``rd_data`` shows the oldest
+word one edge after a read has moved the pointer. A word becomes visible
+through the pointer synchronizer at least two read edges after its write,
+so the read that shows it always follows the write.
 
 5.2 Normal operation
 --------------------
@@ -294,7 +340,15 @@ once, only after it was written since the last joint reset, and never
 overwritten before it is read. It also shows that the room and level seen by
 each side never exceed the true room and level. The proof is unbounded and
 assumes that each reset lasts at least four edges of both clocks. With resets
-of one edge it finds counterexamples.
+of one edge it finds counterexamples. The proof at ``DEPTH`` 4 (``make
+formal-async_fifo.async_fifo.prove_pdr FORMAL_TIMEOUT=1200``) takes about 15
+CPU minutes and is left out of ``make formal``. That target runs the same
+proof at ``DEPTH`` 2 (``prove_depth_2``), which leaves out pointers of more
+than one address bit and the wrap of a larger FIFO. At ``DEPTH`` 2 the proof
+fails: one edge after the write side enters its reset, and before the read
+side does, the read side shows a level of three words while two are held.
+The cover of the proof, which reads a word after a joint reset, takes more
+than 9 minutes and is also left out of ``make formal``.
 
 6 arn_flop_array
 ================
@@ -305,15 +359,8 @@ write port on ``wr_clk`` and a read that is not clocked (``rd_data`` follows
 a RAM wrapper, so the words are split by columns into arrays of at most
 ``MAX_BITS`` (4,096) bits each, of ``floor(MAX_BITS / DEPTH)`` bits, and the
 last array takes the remaining columns. The split changes neither the timing
-nor the behaviour at the ports. The arrays of the port MACs' FIFOs in the
-default build are given in the following table.
-
-====================== =============== ================================
-FIFO                   Width x depth   Arrays
-====================== =============== ================================
-Receive                267 x 16        256 and 11 columns
-Transmit               273 x 32        128, 128 and 17 columns
-====================== =============== ================================
+nor the behaviour at the ports. It is the flop build of ``arn_ram_2clk``
+(section 2.3).
 
 A ``DEPTH`` above ``MAX_BITS`` leaves no column that fits and is an
 elaboration error.

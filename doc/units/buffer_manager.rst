@@ -30,11 +30,12 @@ Module                  Function
 =======================
 
 Every ingress channel holds one pre-allocated cell. A write on
-``fwd_bm_wr_valid`` is never refused. It goes to the channel's pre-allocated
+``fwd_bm_wr_valid`` is never stalled. It goes to the channel's pre-allocated
 cell, the cell taken from a free stack in the same cycle is stored as the next
 pointer, and the channel keeps that new cell as its pre-allocated cell. The data
 bank and the link RAM are written one cycle after the request, and
-``bm_fwd_wr_cell`` holds the used cell address in that cycle.
+``bm_fwd_wr_cell`` holds the used cell address in that cycle. A write that
+finds no free cell is cut instead (section 2.2).
 
 2.1 Allocation bank
 -------------------
@@ -58,6 +59,12 @@ while every channel stays within its in-flight allowance at least two cells
 are always free and no write finds an empty cache. The unit test takes the
 buffer down to its last free cell with back-to-back writes (``make unit-bm``).
 
+The allowance is not enforced at the write. A channel that starts its next
+frame before the record of its previous frame arrives still counts the
+previous frame in ``CHANNEL_INFLIGHT``, and a reservation lowered under
+traffic keeps charges that the shared pool no longer covers (section 3.4).
+Either can take the buffer to its last cell.
+
 A bank's use grows only by allocation, so cells that wait in the buffer for a
 long time are spread evenly over the banks whatever the mix of waiting and
 departing frames. Plain rotation over the banks does not have this property.
@@ -65,7 +72,37 @@ When one frame size waits and another leaves at once, the waiting cells can
 gather in some banks until every write falls on the remaining bank, whose one
 port cannot then carry both the writes and the reads.
 
-2.2 Free stacks
+2.2 Cut frames
+--------------
+
+A write cut in cycle ``t`` finds no bank ready for allocation, so no cell was
+free at the start of cycle ``t - 1`` besides the one taken then. A cut write
+stores nothing and takes no cell, and every later word of its frame is cut
+too, even when cells have been freed by then. The channel keeps its
+pre-allocated cell, so the cells stored before the cut still link to the head
+of the channel's next frame and the channel's chain stays whole.
+``bm_fwd_wr_cut`` is high with ``bm_fwd_wr_cell`` one cycle after every cut
+write, and ``bm_fwd_wr_cell`` then holds the pre-allocated cell, which is the
+head of a frame cut at its first word.
+
+``arn_forward`` counts only the stored words in the record's ``cells`` and
+completes a frame with a cut word as dropped, with reason ``DROP_QUEUE_FULL``
+and an empty destination mask. Admission admits no copy and hands the stored
+cells to the release engine, and cut words never enter ``CHANNEL_INFLIGHT``.
+A frame cut at its first word has no stored cell, and the release engine
+ignores it, because its head is the head of the channel's next frame. The
+frame is counted once, in RX_QUEUE_FULL of its ingress port (Arnhem-TSN
+Statistics, section 2.1), and not in QUEUE_DROP.
+
+The unit test takes the buffer down to 100 free cells with frames whose
+records are held, then writes a 9,000-byte frame on channel 0 followed at once
+by a 60-byte frame on the same channel. The test predicts every cut word from
+its own count of taken cells. The jumbo frame is cut at the last cell, the
+short frame at its first word, and every cell returns to the free stacks when
+the records drop them. The run cuts 1,037 words of 18 frames, and the jumbo
+frame keeps 21 of its 282 cells (``make unit-bm``, phase ``last cells``).
+
+2.3 Free stacks
 ---------------
 
 The free cells of each bank form a stack in a one-port RAM of ``BANK_CELLS / 2``
@@ -75,7 +112,7 @@ two entries to the RAM when it holds 12 or more and fills two entries from the
 RAM when it holds 4 or fewer. One RAM access moves two entries, which covers
 the worst net change of two cells a cycle.
 
-2.3 Link RAM
+2.4 Link RAM
 ------------
 
 The link RAM holds a second copy of every next pointer, written with the data,
@@ -107,7 +144,9 @@ record can be decided in every cycle. A frame with
 ``drop`` set admits no copy. Otherwise each destination ``d`` of
 ``lookup.dest_mask`` is a copy for queue ``q = 8 d + tclass``, and ``N`` is the
 cell count of the record. The copy is refused when ``qm_bm_class_room[tclass]``
-is low. Otherwise it is admitted when both of the following tests pass.
+is low, or when the frame could close a segment that the release engine's
+closed FIFO has no room for (section 4.2). Otherwise it is admitted when both
+of the following tests pass.
 
 The cell test charges the reservation first. With ``room = max(0, R(q) -
 RU(q))``, the copy charges ``min(N, room)`` to the reservation and the rest,
@@ -236,6 +275,35 @@ reservation holds one frame, with the shared pool closed, and refunds the
 first of each pair. The second frame of every pair must be admitted, which is
 case FRER-E of the protocol models (``make unit-bm``).
 
+3.7 Reservation writes
+----------------------
+
+A write to ``QUEUE_CELL_RESERVE`` or ``QUEUE_DESC_RESERVE`` applies to the
+next decision, and ``SHARED_POOL`` or ``DESC_POOL`` moves by the difference
+at once. Charges already made stay where they were made. When a cell
+reservation is lowered from ``R`` to ``R'`` while the queue holds ``RU`` above
+``R'``, its counters read as follows until copies leave.
+
+* ``QUEUE_CELL_RESERVED_USED`` keeps the value ``RU``, above the new
+  reservation, and ``QUEUE_CELL_SHARED_USED`` keeps its value.
+* The room ``max(0, R' - RU)`` is zero, so every new copy of the queue charges
+  all its cells to the shared pool and must pass the shared tests.
+* A leaving copy returns its cells to ``SU`` first and then to ``RU``, so
+  ``RU`` falls below ``R'`` only after ``SU`` is empty.
+
+When the queue drains, ``RU``, ``SU``, ``DRU`` and ``DSU`` return to zero, and
+``SHARED_USED`` and ``DESC_SHARED_USED`` return to the charges of the other
+queues. Until then ``RU - R'`` cells are counted neither in a reservation nor
+in the pool, so the free space ``F`` overstates the free cells by that amount
+and a write can find no cell (section 2.2). A descriptor reservation lowered
+under traffic behaves in the same way. A raised reservation gives the queue
+its room at once.
+
+The unit test fills a closed queue within reservations of 64 cells and 32
+descriptors, lowers them to 8 and 2, and reads the queue counters, the pool
+sums and both pool sizes. It then drains the queue and checks that every
+counter is back at zero (``make unit-bm``, phase ``reservation lower``).
+
 4 Release
 =========
 
@@ -329,14 +397,31 @@ the release rate of the engine is therefore the following:
 The reader starts a multicast last cell or a discard only while it holds one
 of 8 release credits. A credit returns when the reference count decides that
 other copies remain, or when the release engine takes the frame from the copy
-FIFO, so the copy FIFO never overflows. The bound checker asserts that
-neither FIFO overflows.
+FIFO, so the copy FIFO never overflows.
+
+The closed FIFO is guarded by admission. Closes depend on the slots, not on
+the cells, so no rate bound holds them. While long chains hold the slots,
+channels that alternate released and kept frames close one segment for
+every two frames. A frame decided in cycle ``t`` closes a segment in cycle
+``t + 1`` at the latest, and the frame in stage 2 may close one in cycle
+``t``. Admission therefore refuses every copy of a frame while the closed FIFO
+holds 31 or more entries and its channel has a waiting segment or a record
+in stage 2. The refused frame is released, joins the waiting segment and
+closes nothing, and its copies are counted in QUEUE_DROP as any refused copy.
+The bound checker asserts that neither FIFO overflows.
+
+The unit test alternates released and kept frames on every channel at the
+full write rate, each channel starting every 32 frames with a dropped
+9,000-byte frame whose chain holds a slot. The test models the segments and
+the closed FIFO from the admission results and predicts each refusal
+exactly. In 30,000 cycles 883 frames are refused for the closed FIFO, which
+holds at most its 32 entries (``make unit-bm``, phase ``closed limit``).
 
 The unit test measures the cells waiting for release in two phases
 (``make unit-bm``). In phase ``release`` every channel drops 60-byte frames
 at the full write rate, and at most 9 cells wait. In phase ``drop mix`` every
 sixteenth frame of a channel is a 1,518-byte frame and every fifth frame is
-kept, and at most 278 cells wait, against the test's limit of one 1,518-byte
+kept, and at most 294 cells wait, against the test's limit of one 1,518-byte
 frame per channel (816 cells). Every cell returns to the free stacks in both
 phases.
 
@@ -513,10 +598,11 @@ Admission and a copy leaving one queue                The decision uses the coun
 Count set and decrement on one count bank             The set proceeds. The decrement's write-back is held, or its read waits in the decrement FIFO.
 Two copies of a frame leaving in consecutive cycles   The second read waits for the write-back of the first.
 Closed segment and reader release                     Separate FIFOs, loaded in turn while both wait, ahead of the waiting segments.
+Kept frame and a closed FIFO with one entry left       Every copy of a frame whose channel has a waiting segment is refused, and the frame joins the segment.
 Released frame and a load of its channel's segment    The frame joins the segment, which is loaded in a later cycle.
 Refund and the decision of the next frame             The decision uses the counts without the refunded frame.
 Refund and a copy leaving the refunded frame's queue  The leave is split between reservation and shared use as if the refunded frame had never been charged.
-Reservation or allowance written under traffic        Applies to the next decision. ``SHARED_POOL`` moves by the difference, and charges already made stay where they are.
+Reservation or allowance written under traffic        Applies to the next decision. ``SHARED_POOL`` moves by the difference, and charges already made stay where they are (section 3.7).
 Shift or pool size written under traffic              Applies one decision later than a reservation, because the free space and threshold are registered.
 ===================================================== ===================================================
 
@@ -556,3 +642,78 @@ NUM_CHANNELS - 16 NUM_QUEUES`` (26,703 in the default build) and ``DESC_POOL``
 to ``NUM_DESC - 4 NUM_QUEUES`` (16,096). After initialisation the bank free
 counts add up to ``NUM_CELLS - NUM_CHANNELS``, and they return to that sum when
 traffic stops, as do all the use counters to zero.
+
+9 Cell Ownership Proof
+======================
+
+Two SymbiYosys files check the ownership of cells to a bounded depth on the
+unit's own modules, built at two ports and 16 cells (``ARN_NUM_PORTS`` = 2, ``ARN_BUFFER_BYTES`` =
+512), so each of the four banks holds four cells and five channels hold one
+pre-allocated cell each. The harnesses keep a shadow owner for every cell,
+taken or free, with the number of references still to leave: one for the
+channel while the cell waits or its frame arrives, then one for each admitted
+copy. Every property is an immediate assertion checked in every cycle.
+
+The properties are listed in the following table.
+
+========================== ================================================================
+Property                   Assertion
+========================== ================================================================
+One place                  A cell is taken, or it is exactly once on its bank's stack: in the live part of the cache, in a stack RAM word below the word count, or in the word on its way into the cache. The free counts and the taken cells add up to 16.
+Pop of a free cell         A cell leaves a stack only while the shadow has it free.
+Write to an own cell       A write lands only on a taken cell that its channel holds unwritten.
+Free after last reference  A cell reaches a stack only when it is taken and has no reference left.
+No underflow               A read or a discard never takes a reference that the cell does not hold, and the unit's reference count at a decrement is between 1 and the number of destinations.
+========================== ================================================================
+
+The tasks are listed in the following table.
+
+========================== ============================================ ========== ====== ====================================
+Task                       Blocks                                       Engine     Depth  Make target
+========================== ============================================ ========== ====== ====================================
+``bm_owner`` ``bmc``       Write path, free stacks and caches,          abc bmc3   31     ``make formal-bm.bm_owner.bmc``
+                           reference counts, release engine, reader
+``bm_owner`` ``bmc_place`` The same, with one place against the stacks  abc bmc3   30     ``make formal-bm.bm_owner.bmc_place``
+``bm_alloc`` ``bmc``       Write path, free stacks and caches           abc bmc3   30     ``make formal-bm.bm_alloc.bmc``
+========================== ============================================ ========== ====== ====================================
+
+In ``bm_owner`` the harness takes the place of forwarding, policing,
+admission and the queue manager. Records carry any verdict and any
+destination mask, every destination with room in its queue is admitted, and
+the closed FIFO is held as admission holds it, so every admission outcome is
+checked. Jobs go to the express channel of each port and to the CPU
+channel, any of them as a discard, and the transmit FIFOs always have room.
+Task ``bmc`` checks the one-place property in its counting form, with every
+pop checked against the shadow, and task ``bmc_place`` also checks it against
+the stack contents. In ``bm_alloc`` the harness frees any two written cells in
+a cycle, and the one-place property is checked against the stack contents
+together with the invariants of the init sequence, the stack counts and the
+pre-allocated cells.
+
+The files leave out admission's counters, the register block, FRER refunds,
+edits and the data words, and ``bm_alloc`` also the reference counts, the
+release engine and the reader. Only the express channel of each port writes,
+with one record awaited per channel. The init sequence takes 22 of the
+cycles, so the tasks check 8 or 9 cycles of traffic. No depth reaches buffer
+exhaustion or a fill and drain of all 16 cells, which need about 50 cycles,
+because each further cycle took several times as long as the one before. A
+variant that wrote in every cycle and sent jobs only after every cell was
+taken did not finish 34 cycles in five minutes, and k-induction of
+``bm_alloc`` over 12 cycles with the invariants above did not finish in 15
+minutes. No property assumes a known weakness away, and the harnesses
+constrain only their own inputs.
+
+The same properties run in simulation in the bound checker
+``arn_bm_owner_checker`` (``a_cell_one_place``, ``a_free_after_last_reference``,
+``a_reference_no_underflow`` and ``a_write_own_cell``), which follows each
+frame's chain through a shadow of the link RAM, in ``make unit-bm`` and in
+every top-level test. Its one-place assertion takes the counting form. The
+range of the unit's own reference count at a decrement is asserted by
+``a_count_set`` and ``a_count_in_range`` of the reference count checker.
+
+In simulation the unit test takes the buffer to its last cell while
+multicast copies wait. Two closed queues reserve more cells than the buffer
+holds, and every frame is a copy to both. Writes with held records are cut at
+the last cell in two bursts, with 2,604 copies waiting in the second, and the
+queues then drain with half of the jobs discarded (``make unit-bm``, phase
+``multicast full``).

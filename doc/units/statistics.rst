@@ -141,7 +141,8 @@ the CPU port. The counter ids are listed in the following table. A byte
 counter adds the frame length plus 4 for the FCS, on the CPU port too.
 RX_FRAMES counts every frame that passed the lookup, including a frame whose
 copies were all refused at admission, and such refusals are counted per copy
-in QUEUE_DROP. RX_QUEUE_FULL therefore stays 0 in this release.
+in QUEUE_DROP. RX_QUEUE_FULL counts only frames cut in the buffer for lack
+of a free cell (Arnhem-TSN Buffer Manager, section 2.2).
 
 ========== =============== =====================================================
 Id         Name            Counted event

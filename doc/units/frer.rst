@@ -231,11 +231,23 @@ priority.
 #. A pending register command (section 8.3).
 #. The sweep, which visits the recovery functions in turn.
 
-Forwarding issues at most one record a cycle and every frame has at least two
-words on the one write path, so lookaheads leave at least one slot in every
-``2 x NUM_CHANNELS + 2`` cycles to the commands and the sweep. A register
-command therefore completes within ``REG_TIMEOUT``, and a sweep round takes
-at most 256 such slots.
+Forwarding issues a record in the cycle after the last word of a frame leaves
+its fixed pipeline, so records in consecutive cycles are frames whose last
+words were taken in consecutive cycles. Of ``L`` such frames, at most
+``NUM_CHANNELS`` were started before the run, one in each channel, and the
+others took their start words within it, which the arbiter spaces by at
+least two cycles. ``L`` is therefore at most ``NUM_CHANNELS + L / 2``
+rounded up, so at most ``2 x NUM_CHANNELS + 1`` lookaheads follow each other
+and every ``2 x NUM_CHANNELS + 2`` cycles (36 in the default build) leave at
+least one slot to the commands and the sweep. The checker asserts both the
+run length and the wait of a command for its slot (section 9.1).
+
+A register command therefore takes its slot within ``2 x NUM_CHANNELS + 2``
+cycles. A sweep round takes at most 256 free slots, or 256 x
+``(2 x NUM_CHANNELS + 2)`` cycles when every channel ends frames back to
+back and no command is pending. A command takes a free slot ahead of the
+sweep, so commands issued back to back under that load lengthen the round
+further.
 
 5.3 Decision and refund
 -----------------------
@@ -399,9 +411,14 @@ most ``2 x NUM_CHANNELS + 6`` cycles after it is taken.
 admitted frame matches the lookahead read two cycles before it (head cell,
 function, generator and received number), that no record arrives during the
 initialisation sweep, that a refund comes only with a frame, and that a frame
-is counted in at most one outcome. A shadow of the numbers each vector
-function has passed since its last reset stops the simulation when a number
-passes twice while it lies within the history of the newest number passed.
+is counted in at most one outcome. It asserts that no more than
+``2 x NUM_CHANNELS + 1`` lookaheads take the slot in consecutive cycles and
+that a pending command waits no longer for its slot (section 5.2).
+
+A shadow of the numbers each vector function has passed since its last reset
+sets a flag when a number passes twice while it lies within the history of
+the newest number passed, and the concurrent assertion ``a_history_rule``
+fails on that flag one cycle after the decision.
 
 9.2 Unit testbench
 ------------------
@@ -417,14 +434,59 @@ cycles, latent-error detection with one path failed, tagless frames,
 individual recovery, generator bursts and the registers. Odd seeds start the
 cycle counter 3,000 cycles below its wrap.
 
-9.3 Proof
----------
+The record source never offers more than ``2 x NUM_CHANNELS + 1`` records in
+consecutive cycles, as forwarding cannot. The case ``full load`` drives that
+worst case, runs of 35 lookaheads and one free slot, for three sweep rounds,
+with two copies of every number on eight functions, register commands about
+every 600 cycles and four idle functions armed with a reset timeout of 60
+cycles. Every timeout of an idle function must be applied by the sweep
+within ``(256 + 16) x 36`` cycles of its deadline, and every command answered
+within ``2 x NUM_CHANNELS + 8`` cycles of its request. ``make unit-frer``
+measured the latest timeout 6,886 cycles after its deadline and the slowest
+command at 40 cycles.
 
-``dv/unit/frer/formal/frer_history.sby`` proves with SymbiYosys (k-induction,
-depth 6) that the decision logic of one vector function passes a number at
-most once while it stays within the history, and that the history holds
-exactly the numbers passed within the window. Frames, timeouts and sweep
-visits are free in every cycle, and the history length is any value from 2
-to 64. The RAM and its forwarding are not part of the proof. The task
-``cover`` reaches a duplicate eliminated, an older number passed that was
-missing, and a timeout with a frame.
+9.3 Proofs
+----------
+
+Two SymbiYosys proofs in ``dv/unit/frer/formal`` show that a vector function
+passes each sequence number at most once while the number stays within the
+history of the newest number passed, and that the history holds exactly the
+numbers passed within that window. The following table lists them.
+
+================================ ============================= ============== ==============
+Make target                      Design under proof            Engine, depth  Cover depth
+================================ ============================= ============== ==============
+``formal-frer.frer_pipeline.*``  ``arn_frer`` as built         k-induction, 4 24
+``formal-frer.frer_history.*``   ``arn_frer_decide`` alone     k-induction, 6 12
+================================ ============================= ============== ==============
+
+The pipeline proof takes ``arn_frer`` whole: the slot choice, the state RAM
+read two cycles ahead, the merge stage, the decision with its history write in
+one stage, the forwarding of the last write to the merge and decision stages,
+the register block and the initialisation sweep. It is built with two
+recovery functions and two sequence generators (``ARN_NUM_RECOVERY`` and
+``ARN_NUM_STREAMS`` set to 2). The sequence number keeps its 16 bits, and
+numbers are free, so the wrap is reached in a few frames. After the
+initialisation sweep the harness sets both functions through the registers
+to the vector algorithm with a history of 8, a free INDIVIDUAL bit and a free
+reset period from 0 to 15 cycles. From then on a record of either function
+can arrive in every cycle with any received number, with or without an
+R-tag, and is admitted or refused two cycles later. The cycle counter starts
+at any value and counts up, so the reset timeout and the wrap of the counter
+are reached. The watched function and number are free and held.
+
+The induction is closed by invariants that the harness asserts as well: the
+stored state of the watched function matches the set of numbers passed, the
+last write is in the RAM, the merge and decision stages see the RAM word of
+their function as it is after every earlier write, each admitted record meets
+its own lookahead, and the settings stay as written. The task ``cover``
+reaches a duplicate eliminated through the decision-stage forwarding, an
+older missing number passed, a new number across the wrap, a reset timeout
+met by a frame of the function, and frames of both functions in consecutive
+cycles. The same property is written as a concurrent assertion in
+``arn_frer_checker`` (section 9.1) and runs in every simulation.
+
+The decision proof runs ``arn_frer_decide`` on its own state register with
+frames, timeouts and sweep visits free in every cycle and any history length
+from 2 to 64. Its ``cover`` task reaches a duplicate eliminated, an older
+number passed that was missing, and a timeout with a frame.

@@ -1134,11 +1134,69 @@ In ``make unit-mac_rx`` 757 express and 254 preemptable frames were checked,
 with 1,006 timestamps. In ``stall`` 47 frames were refused whole, and 5
 fragmented frames were cut by the full FIFO during their reassembly.
 
-A SymbiYosys harness for the reassembly (``dv/unit/mac_rx/formal``, run there
-with ``sby -f --prefix ../../../../build/formal/mm_rx mm_rx.sby bmc cover``)
-leaves headers, slices and check values free within the decode's timing. It
-asserts that a continuation is appended only to an open frame with the
-expected fragment and frame counts, that no frame is opened over an open
-one, and that the output queue never overflows. The bounded check passed to a depth of 12
-cycles and both cover points were reached. The unbounded proof (task
-``prove``) gave no answer within 10 minutes and is not claimed.
+6.1 Fragment order proofs
+--------------------------
+
+Two SymbiYosys harnesses check the order of fragments, one on each side of
+the merge sublayer. Each task is run with ``make formal-<unit>.<file>.<task>``
+and stops after 10 minutes, which fails it.
+
+The receive harness (``dv/unit/mac_rx/formal``, ``mm_rx.sby``) runs the
+reassembly and leaves headers, slices and check values free within the
+decode's timing. It asserts that a continuation is appended only to an open
+frame with the expected fragment and frame counts, that no frame is opened
+over an open one, and that the output queue never overflows. The bounded
+check passed to a depth of 12 cycles and both cover points were reached. The
+unbounded proof (task ``prove``) gave no answer within 10 minutes and is not
+run (known-issues list).
+
+The transmit harness (``dv/unit/mac_tx/formal``, ``mm_tx.sby``) runs
+``arn_mac_tx`` with its preemptable queue and line register. Frames arrive
+freely on both channels. Once a frame's start word is taken every further
+word is ready at once, as from a FIFO that holds the whole frame. Hold is
+free in every cycle, ADD_FRAG_SIZE is free and constant, preemption is
+active, ``TX_ENABLE`` is set, and no verify or respond mPacket is pending.
+Every data byte is 0 except the last byte of each frame, which names its
+channel, so the decode finds the end of every frame without counting bytes.
+The CRC module is replaced by one that keeps its initial value, so every FCS
+reads 0x00000000 and every mCRC 0x0000FFFF on the line. The harness decodes
+XGMII lane by lane, in both start lanes, and asserts the following.
+
+* Every preemptable frame starts with SMD-S of the next frame count, and
+  no SMD-S appears while a preemptable frame is open.
+* A continuation follows only a suspended frame, with the SMD-C of that
+  frame's count and the fragment counts 0, 1, 2, 3, 0 and so on, without a
+  gap or a repeat.
+* Only express frames and idle appear between two fragments of one frame.
+* A fragment that ends before the last byte of its frame ends with the
+  mCRC, and the fragment that holds the last byte with the FCS, and no byte
+  follows the last byte of a frame in its mPacket.
+* An express frame holds its whole frame and ends with the FCS.
+* No error character, unknown delimiter or other control character appears.
+
+The tasks are listed in the following table, with the results of one run
+of each make target on a machine shared with other jobs.
+
+=================================== ====== =========== ==================================
+Make target                         Depth  Engine      Result
+=================================== ====== =========== ==================================
+``make formal-mac_tx.mm_tx.bmc``    18     abc bmc3    PASS, 180 s wall clock
+``make formal-mac_tx.mm_tx.cover``  20     smtbmc      PASS, reached in step 14,
+                                           yices       164 s wall clock
+=================================== ====== =========== ==================================
+
+Both tasks use the short frames, express frames of 60 to 64 bytes and
+preemptable frames of 60 to 128 bytes, so that a frame of 128 bytes may be
+cut once with ADD_FRAG_SIZE 0. The first mPacket reaches XGMII about 5
+cycles after reset and a frame of 128 bytes takes about 20 cycles, so
+depth 18 covers the first fragment of a frame and the mPackets around it,
+and not two whole fragmented frames, which take about 50 cycles. The cover
+task shows that a fragment is cut and ended with the mCRC within its depth.
+
+The CRC values themselves, the cut rule of section 3.5.4, port and joint
+resets, a cleared ``TX_ENABLE``, changes of preemption and verify and
+respond mPackets are outside this proof. They are checked by
+``make unit-mac_tx`` (section 6). The same order properties are asserted in
+every simulation by ``arn_mm_tx_checker``, which is bound into every
+``arn_mac_tx``.
+

@@ -12,7 +12,10 @@ and every word, not only the first, passes through it. The lookup result of a
 frame therefore reaches the channel state together with its first word, and a
 frame record is issued when the last word leaves the pipeline. Since the
 pipeline carries at most one word a cycle, at most one frame ends in a cycle
-and no completion queue is needed.
+and no completion queue is needed. The record counts in ``cells`` only the
+words that the buffer manager stored, and a frame with a word that it cut
+(``bm_fwd_wr_cut``) is dropped with reason ``DROP_QUEUE_FULL`` (Arnhem-TSN
+Buffer Manager, section 2.2).
 
 The unit is built from the following blocks.
 

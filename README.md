@@ -48,7 +48,7 @@ The following work today and are covered by the tests under `make test`.
 | Management | AXI4-Lite slave, register bus, 64-bit statistics per port, class, stream and recovery function, CPU stream adapters, egress timestamp FIFO, interrupt |
 
 The known-issues list in `doc/known_issues.rst` gives every open item,
-including the proofs, coverage and layout that are not yet run.
+including the proofs and layout that are not yet run.
 
 ## Measured results
 
@@ -61,6 +61,7 @@ build unless stated.
 | Eight ports, any-to-any unicast, 64 to 9,216 bytes at full offer (`make top-default.line_rate`) | no loss, egress keeps pace and ends 7.52 to 7.57 us after ingress, within one stored 9,216-byte frame plus 1 us | line rate, no loss |
 | Eight ports, sizes drawn per port, destinations changing every few frames (`make top-default.line_rate_shuffle`) | 76.68 Gb/s in all, no loss, at most 21,727 bytes waiting at one port | line rate, no loss |
 | Four ports, 64 to 9,216 bytes, small build (`make top-small.line_rate`) | no loss, egress ends 7.51 us after ingress | line rate, no loss |
+| RTL line and branch coverage over every unit and top-level run (`make coverage`) | 99.2% of lines and 98.6% of branches, every unit at 94.3% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
 | Residence of an express frame, egress idle, worst of 4 trials (`make top-default.residence_idle`) | 152.1 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 172.9 ns (77.8 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
 | Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.93 us of 8.14 us (strict class 7), 11.38 us of 16.74 us (credit class 6), 18.28 us of 38.43 us (credit class 5, sharing the metered stream's queue), 16.42 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
@@ -71,6 +72,43 @@ build unless stated.
 | Learning at eight ports of 64-byte frames, a new station in every frame (`make unit-fdb`) | 320 of 320 stations learned | wire speed |
 | Receive timestamp against the PTP time at the first byte after the SFD (`make top-default.time_base`) | -1.23 to +1.25 ns over 16 frames in both start lanes | -1.58 to +1.64 ns (Time Base, section 6.3) |
 | Preemption request on the last byte at which a fragment may be cut, and on the byte after it (`make top-default.mm_cut_edge`) | 4 of 4 cut at byte 936, 4 of 4 sent whole | cut exactly at the last permitted point |
+
+## Synthesis, layout and netlist tests
+
+These runs are outside CI. `make synth`, `make synth-small` and
+`make synth-large` synthesize and time every unit of one build on ASAP7
+(Arnhem-TSN Synthesis and Timing). `make pnr` takes each unit listed in
+`pnr/units.txt` through the OpenROAD flow on ASAP7, one at a time, on a copy
+of the tree in `build/pnr`, at the WC and BC corners, and then runs
+`make pnr-report`, which prints one line per unit from the flow's reports
+and fails on a missing report, a router DRC violation or a negative slack.
+`make netlist-test` starts every routed unit netlist from unknown state in
+Icarus with the platform's cell models and the macro models of
+`rtl/common/asap7`, and fails unless every output bit is known 200 core
+cycles after reset.
+
+The units given to the flow are listed in the following table.
+
+| Unit | Build | Cells | Result |
+|---|---|---|---|
+| Time base (`arn_time_base`) | default | 22,055 after global routing | global routing done with worst setup slack 484 ps and hold slack 20 ps over both corners (the flow's `5_1_grt.json`), stopped in detailed routing, so not routed and not reported |
+| FRER (`arn_frer`) | default | 13,550 in synthesis | listed in `pnr/units.txt`, not started |
+
+The units that were not laid out are the buffer manager, the port MAC, the
+forwarding unit, the queue manager, management, the egress editor, the
+scheduler and PSFP. Each is above the 25,000 cells that one layout may take
+on the shared machine in about 8 GiB, and no reduced-size build or
+submodule of them was laid out. `make pnr-report` and `make netlist-test`
+therefore have no routed unit to read. The reset-from-unknown test
+passed on the time base netlist of the flow's synthesis step
+(`pnr/netlist_reset.py`), with all 1,441 output bits known 200 cycles after
+reset. No gate-level run of a top-level test was made, because the small
+switch was not synthesized in one piece.
+
+The port MAC has 61,846 cells after synthesis (138,556 before its
+clock-crossing FIFO words moved into register file macros), against an aim
+of 60,000 (`syn/synth.sh -b default arn_port_mac` with
+`ARN_ABC_SPEED_LIMIT=0`).
 
 ## Use
 
@@ -86,11 +124,47 @@ every unit test and the top-level tests with fixed seeds, assertions on and
 random initial state. `make elab` reads the whole design in Yosys and fails on
 any latch, combinational loop, undriven or multiply driven net. `make mutants`
 runs the deliberate test bugs of `dv/mutants.tsv`, each row as its own check.
-`make checks` runs all four, each top-level build with its tests, the units
-and the mutant rows as separate makes that share the job slots (`make -j8
-checks` on eight cores). `make model`
-runs the Murphi protocol models and `make formal` the SymbiYosys proofs, both
-outside CI.
+`make formal` runs the SymbiYosys proofs, each task within about five
+minutes, and `make coverage` reads the line, branch and cover point data that
+the test runs leave (Arnhem-TSN Top-Level Test Plan, section 5). `make checks`
+runs all of these in parts that share the job slots: each top-level build
+with its tests, the units with lint, elaboration and the mutant rows, and
+the proofs, and then the coverage report. `.ci/run` runs `make -k -j N
+checks` with N the number of cores of its machine. `make model` runs the
+Murphi protocol models outside CI.
+
+Each top-level build compiles one model that every test of the build runs.
+The models and the `bm` and `sched` unit models are compiled at `-O1`, the
+other unit models at `-O0`. The C++ compiles go through ccache with its cache
+in `build/ccache`, and a mutant row runs after its unit's own build on a copy
+of the RTL and the unit's testbench, so it recompiles only the file that
+holds its line. Every check writes its wall and CPU seconds to
+`build/logs/times.tsv`, and `make summary` adds them up.
+
+`.ci/run` on a clean clone with an empty home, restricted to six cores of
+an otherwise idle machine (`taskset -c 2-7 .ci/run`), took 49.8 minutes, and
+its checks used 15,955 CPU seconds. In that run every mutant row failed to
+build, because the copy of the tree left out the coverage configuration, so
+the rows cost 32 CPU seconds instead of the 4,217 that the 68 working rows
+took in a later `make mutants`, where every row was killed or is recorded
+as equivalent. A whole run therefore needs about 20,100 CPU seconds, which
+even with every core busy is 42 minutes on eight cores and 2.8 hours on
+two.
+The two-core run (`taskset -c 0,1 .ci/run`) was stopped after 39 minutes
+and is not measured. The checks took the CPU seconds below.
+
+| Checks (`taskset -c 2-7 .ci/run`) | Count | CPU seconds |
+|---|---|---|
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 921, 684, 481 |
+| Twelve-port tests (`top-large.stream_fill` 1,086) | 6 | 2,452 |
+| Default tests | 61 | 6,483 |
+| Small-build tests | 6 | 139 |
+| Unit builds and runs | 42 | 3,194 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 438, 322, 172 |
+| Lint | 6 | 108 |
+| Proofs (`make formal`) | 14 | 523 |
+| Coverage report | 1 | 8 |
+| All checks | 209 | 15,955 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
