@@ -54,7 +54,15 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # CPU seconds and ran in 60 at -Os, against 141 and 52 at -O1, and the bm
 # model in 262 and 23 at -Os, against 210 and 15 at -O1 (make unit-sched
 # and make unit-bm on this machine at a load of about 38).
-MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1
+# GCC spent over half of an optimized compile walking aliases in the large
+# generated functions. With the walks capped, one file of the default model
+# took 9.9 against 24.4 CPU seconds at -O1, with the same code size. The
+# run-time library is compiled at -O3, because the assertion controls it
+# holds are called on every cycle of every checker: they took 19 % of a
+# line_rate run at -Os and 9 % at -O3.
+ALIAS_LIMITS   := -CFLAGS --param=sccvn-max-alias-queries-per-access=64 \
+                  -CFLAGS --param=dse-max-alias-queries-per-store=32
+MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O3 $(ALIAS_LIMITS)
 UNIT_OPT       := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 UNIT_OPTIMIZED := bm sched
 unit_opt        = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(MODEL_OPT),$(UNIT_OPT))
@@ -170,7 +178,9 @@ top: $(addprefix top-,$(TOP_TESTS))
 # this machine at a load of about 20, make top-build-large took 1,147 s with
 # two jobs and 744 s with six (1,378 and 1,289 CPU seconds with the
 # stream_fill run that followed), at -Os and before the files were joined
-# into eight.
+# into eight. make top-build-default took 806 CPU seconds before the alias
+# limits and the -O3 library, and 643 after (two jobs, load about 25), of
+# which Verilator itself took 46 and 50.
 TOP_JOBS   ?= 2
 TOP_GROUPS := --output-groups 8
 

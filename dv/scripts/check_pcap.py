@@ -17,6 +17,9 @@ import sys
 
 FCS_STATUS = {"good": "1", "bad": "0"}
 MIN_CHECKED = 18
+PCAP_HEADER = 24
+RECORD_HEADER = 16
+PCAP_MAGIC = (b"\x4d\x3c\xb2\xa1", b"\xd4\xc3\xb2\xa1")
 
 
 def read_expected(path):
@@ -43,23 +46,60 @@ def read_expected(path):
     return ports
 
 
-def decode(tshark, pcap):
-    command = [tshark, "-r", str(pcap), "-T", "fields", "-E", "separator=;",
+def record_count(pcap):
+    data = pcap.read_bytes()
+    if len(data) < PCAP_HEADER or data[:4] not in PCAP_MAGIC:
+        raise RuntimeError(f"{pcap}: not a little-endian pcap file")
+    count = 0
+    offset = PCAP_HEADER
+    while offset < len(data):
+        if offset + RECORD_HEADER > len(data):
+            raise RuntimeError(f"{pcap}: record header cut at byte {offset}")
+        length = int.from_bytes(data[offset + 8:offset + 12], "little")
+        offset += RECORD_HEADER + length
+        count += 1
+    if offset != len(data):
+        raise RuntimeError(f"{pcap}: last record cut")
+    return count
+
+
+# One tshark run decodes the pcaps joined end to end, because its start-up
+# costs more than the decode. The record counts split its lines by port.
+def decode(tshark, pcaps, workdir):
+    joined = workdir / "egress_joined.pcap"
+    if len(pcaps) == 1:
+        source = pcaps[0]
+    else:
+        merge = [shutil.which("mergecap") or "mergecap", "-a", "-F", "pcap", "-w", str(joined)]
+        result = subprocess.run(merge + [str(pcap) for pcap in pcaps],
+                                capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            raise RuntimeError(f"mergecap failed: {result.stderr.strip()}")
+        source = joined
+    command = [tshark, "-r", str(source), "-T", "fields", "-E", "separator=;",
                "-e", "frame.len", "-e", "vlan.id", "-e", "eth.fcs.status",
                "-o", "eth.check_fcs:TRUE", "-o", "eth.fcs:Always"]
     result = subprocess.run(command, capture_output=True, text=True, check=False)
     if result.returncode != 0:
-        raise RuntimeError(f"tshark failed on {pcap}: {result.stderr.strip()}")
+        raise RuntimeError(f"tshark failed on {source}: {result.stderr.strip()}")
+    joined.unlink(missing_ok=True)
     frames = []
     for line in result.stdout.splitlines():
         fields = line.split(";")
         if len(fields) != 3:
-            raise RuntimeError(f"{pcap}: cannot parse tshark line '{line}'")
+            raise RuntimeError(f"{source}: cannot parse tshark line '{line}'")
         length, vid, status = fields
         # an inner tag would list two IDs, the outer one is compared
         vid = int(vid.split(",")[0]) if vid else -1
         frames.append((int(length), vid, status))
-    return frames
+    counts = [record_count(pcap) for pcap in pcaps]
+    if len(frames) != sum(counts):
+        raise RuntimeError(f"tshark decoded {len(frames)} frames of {sum(counts)} records")
+    decoded = []
+    for count in counts:
+        decoded.append(frames[:count])
+        frames = frames[count:]
+    return decoded
 
 
 def main():
@@ -78,13 +118,17 @@ def main():
 
     failures = 0
     total = 0
-    for port, frames in sorted(read_expected(expected_path).items()):
+    expected = sorted(read_expected(expected_path).items())
+    present = []
+    for port, frames in expected:
         pcap = args.run_dir / f"port{port}.pcap"
         if not pcap.exists():
             print(f"check_pcap: FAIL, {pcap} is missing")
             failures += 1
             continue
-        decoded = decode(tshark, pcap)
+        present.append((port, frames, pcap))
+    decodes = decode(tshark, [pcap for _, _, pcap in present], args.run_dir) if present else []
+    for (port, frames, _), decoded in zip(present, decodes):
         if len(decoded) != len(frames):
             print(f"port {port}: tshark decoded {len(decoded)} frames, expected {len(frames)}")
             failures += 1

@@ -285,6 +285,17 @@ package arn_tb_bfm_pkg;
         logic [63:0] data;
         logic [ 7:0] control;
         @(negedge vif.clk);
+
+        // idle word with nothing to send
+        if (chars.size() == 0 && !(enabled && (urgent.size() > 0 || (pending.size() > 0
+                                                && $time >= pending[0].ready_ps)))) begin
+          appended += 8;
+          if (gap_count < 1000) gap_count = gap_count > 992 ? 1000 : gap_count + 8;
+          vif.rxd = {8{XGMII_IDLE}};
+          vif.rxc = 8'hFF;
+          continue;
+        end
+
         while (chars.size() < 8) begin
           if (enabled && urgent.size() > 0) begin
             append_frame(urgent.pop_front());
@@ -721,8 +732,25 @@ package arn_tb_bfm_pkg;
           gap_count = -1;
           continue;
         end
-        for (int lane = 0; lane < 8; lane++) take(data[8*lane+:8], control[lane], lane);
         bytes_seen += 8;
+
+        // whole idle and data words
+        if (state == 0 && control == 8'hFF && data == {8{XGMII_IDLE}}) begin
+          if (gap_count >= 0 && gap_count < 1000) begin
+            gap_count = gap_count > 992 ? 1000 : gap_count + 8;
+          end
+          continue;
+        end
+        if (state == 2 && control == 8'h00) begin
+          if (body.size() == 0) begin
+            current.first_byte_ps    = time_ps;
+            current.first_byte_cycle = core_vif.cycles;
+          end
+          for (int lane = 0; lane < 8; lane++) body.push_back(data[8*lane+:8]);
+          continue;
+        end
+
+        for (int lane = 0; lane < 8; lane++) take(data[8*lane+:8], control[lane], lane);
       end
     endtask
   endclass
