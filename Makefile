@@ -57,9 +57,11 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # GCC spent over half of an optimized compile walking aliases in the large
 # generated functions. With the walks capped, one file of the default model
 # took 9.9 against 24.4 CPU seconds at -O1, with the same code size. The
-# run-time library is compiled at -O3, because the assertion controls it
-# holds are called on every cycle of every checker: they took 19 % of a
-# line_rate run at -Os and 9 % at -O3.
+# run-time library is compiled at -O3, because every checker queries its
+# assertion controls on every cycle. The queries took 19 % of
+# make top-default.line_rate at -Os and 9 % at -O3. With the testbench
+# changes of the same build, the run took 62.9 against 71.4 CPU seconds,
+# both models run side by side at a load of about 40.
 ALIAS_LIMITS   := -CFLAGS --param=sccvn-max-alias-queries-per-access=64 \
                   -CFLAGS --param=dse-max-alias-queries-per-store=32
 MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O3 $(ALIAS_LIMITS)
