@@ -57,14 +57,15 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # GCC spent over half of an optimized compile walking aliases in the large
 # generated functions. With the walks capped, one file of the default model
 # took 9.9 against 24.4 CPU seconds at -O1, with the same code size. The
-# run-time library is compiled at -O3, because every checker queries its
-# assertion controls on every cycle. The queries took 19 % of
-# make top-default.line_rate at -Os and 9 % at -O3. With the testbench
+# run-time library of a top-level model is compiled at -O3, because every
+# checker queries its assertion controls on every cycle. The queries took
+# 19 % of make top-default.line_rate at -Os and 9 % at -O3. With the testbench
 # changes of the same build, the run took 62.9 against 71.4 CPU seconds,
 # both models run side by side at a load of about 40.
 ALIAS_LIMITS   := -CFLAGS --param=sccvn-max-alias-queries-per-access=64 \
                   -CFLAGS --param=dse-max-alias-queries-per-store=32
-MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O3 $(ALIAS_LIMITS)
+MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1 $(ALIAS_LIMITS)
+TOP_OPT        := $(MODEL_OPT) -MAKEFLAGS OPT_GLOBAL=-O3
 UNIT_OPT       := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 UNIT_OPTIMIZED := bm sched
 unit_opt        = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(MODEL_OPT),$(UNIT_OPT))
@@ -193,7 +194,7 @@ top-build-%:
 	  mkdir -p build/top/$*/regs; \
 	  $(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
 	    --header include/arn_regs.h --out build/top/$*/regs && \
-	    $(VERILATOR_RUN) -j $(TOP_JOBS) $(MODEL_OPT) $(TOP_GROUPS) --top-module arn_tb_top $(call vdefs,$*) \
+	    $(VERILATOR_RUN) -j $(TOP_JOBS) $(TOP_OPT) $(TOP_GROUPS) --top-module arn_tb_top $(call vdefs,$*) \
 	    dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
 	    +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"; \
 	fi
