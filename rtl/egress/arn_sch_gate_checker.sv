@@ -119,14 +119,41 @@ module arn_sch_gate_checker
   // ---------------------------------------------------------------------------
   // Sequential engines end in bounded time
   // ---------------------------------------------------------------------------
+  // Run lengths are counted rather than written as ##[1:N], which Verilator
+  // expands into one state per cycle of the window on every port.
+  localparam int RUN_WIDTH = $clog2(SEARCH_CYCLES + COMMIT_CYCLES + 2);
+
+  logic [RUN_WIDTH-1:0] search_run_q;
+  logic [RUN_WIDTH-1:0] commit_run_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      search_run_q <= '0;
+    end else if (!search_busy) begin
+      search_run_q <= '0;
+    end else if (search_run_q <= RUN_WIDTH'(SEARCH_CYCLES)) begin
+      search_run_q <= search_run_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_run_q <= '0;
+    end else if (!commit_busy) begin
+      commit_run_q <= '0;
+    end else if (commit_run_q <= RUN_WIDTH'(COMMIT_CYCLES)) begin
+      commit_run_q <= commit_run_q + 1'b1;
+    end
+  end
+
   a_search_bounded :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    $rose(search_busy) |-> ##[1:SEARCH_CYCLES] !search_busy)
+    search_busy |-> search_run_q < RUN_WIDTH'(SEARCH_CYCLES))
   else $error("cycle start search ran too long");
 
   a_commit_bounded :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    $rose(commit_busy) |-> ##[1:COMMIT_CYCLES] !commit_busy)
+    commit_busy |-> commit_run_q < RUN_WIDTH'(COMMIT_CYCLES))
   else $error("commit sweep ran too long");
 
   c_resync :
