@@ -178,7 +178,8 @@ vlan_edit           Membership drop, PVID, priority tag, tag add, strip and     
 learning            Learning, station move, group addresses, a static entry,     Unicast after learning. Move to another port.
                     learning turned off on a port, aging of a quiet station and  Group source not learned. Static entry kept.
                     refresh of a talking one, with an aging period of one unit   Entry aged out. Entry refreshed.
-                    (65,536 cycles).
+                    (65,536 cycles). The quiet station is looked up again after
+                    four half periods.
 cpu_stream          Directed sends to every port and class leave unedited,       ``tready`` low 65% of cycles. ``tvalid`` gaps.
                     forwarded CPU frames flood or go to learned stations,        Directed to every port. Trap copies under
                     trapped frames reach the CPU under backpressure. Egress      backpressure. ``irq`` with the timestamp FIFO
@@ -193,7 +194,8 @@ line_rate_shuffle   Every port sends back to back in segments of 10,000 to      
                     a random derangement, with frame sizes drawn per port and a
                     random offset of up to 8,000 bytes on each port's first
                     segment. Every egress port is offered at most line rate over
-                    the run, and no copy may be lost.
+                    the run, and no copy may be lost. Each port sends 12
+                    segments.
 buffer_exhaust      Reservations of 2 cells and 1 descriptor, then broadcast of  At least one refused copy. Multicast copies
                     maximum frames from every port until admission refuses       freed while others are still queued.
                     copies, then a drain. Every admitted copy arrives intact
@@ -310,7 +312,8 @@ isolation           A flood at line rate (64-byte, then 64 to 9,216 bytes) and a
                     plusargs ``+isolation_bound_less_ns=N`` (every bound N ns
                     lower) and ``+isolation_closed_more_ns=N`` (every closed
                     time at the pins N ns longer at each end) show that the
-                    checks can fail, and are set by no listed run.
+                    checks can fail, and are set by no listed run. Each of the
+                    three phases lasts 60 us.
 isolation_preempt   As isolation with the flood preemptable on the egress port.  Guard hold under a preemptable flood. The
                                                                                  148-byte interference of section 11.1.
 shaper_shares       Strict class 7, credit-based class 5 (hiCredit 20,000 bits)  Order of transmissions from the credit and
@@ -330,21 +333,25 @@ psfp_meters         Meter colours, maximum SDU with and without blocking, gate  
 psfp_meter_rates    Eight meters with random CIR, EIR, CBS, EBS and frame sizes. Colour-blind and colour-aware, coupling,
                     Green, yellow and red counts against a trTCM model that      DropOnYellow, MarkAllFramesRed, frames of one
                     keeps each bucket as a range, so no colour depends on the    meter from three ports at once.
-                    unknown meter time.
+                    unknown meter time. A case sends 32 frames, or 12 rounds
+                    of three frames when three ports send at once.
 psfp_gate_lists     Stream gates running their own lists. At every change a long Internal priority values.
                     frame stamped 10 to 20 ns before and a short frame 10 to 20  GateClosedDueToInvalidRx latched, frames
                     ns after, across a list swap in which the running and the    dropped, cleared (DR-1). Running list's
                     new list have different extensions. Receive stamps against   extension at a swap.
                     a time snapshot within Time Base section 6.3.
 stream_fill         ``NUM_STREAMS`` keys inserted, handles at both ends of the   All three builds (DR-8).
-                    range, every stream identified by one frame.
+                    range, every stream identified by one frame. The frames are
+                    sent from ports 0 and 1 at once, with VLAN 1 narrowed to the
+                    two ports, so each floods to the other port alone.
 frer                Sequence generation with split and R-tag insertion, recovery One copy of each number leaves.
                     of duplicates from two ports with loss, reordering and rogue
                     numbers, R-tag strip and keep at egress, and the recovery
                     counters.
 frer_exhaust        Broadcasts fill the class-0 queues while copy A of each      Copy A refused at admission (DR-4).
                     recovered number arrives, copy B from another port after the
-                    drain. Every number leaves exactly once.
+                    drain, in three rounds of four numbers. Every number leaves
+                    exactly once.
 frer_split_exhaust  A generated stream split to two ports meets an empty shared  Multicast copies in flight at buffer
                     pool. ``QUEUE_DROP`` equals the copies that never left, the  exhaustion.
                     buffer returns to its idle counts, and the accepted copies
@@ -369,7 +376,10 @@ gate_guard_swap     A swap that closes a window early while frames wait in their
                     or after a close.
 gate_hold           Preemption verified, Set-And-Hold-MAC and Set-And-Release-   Frames cut at the hold (DR-3).
                     MAC in the list. No preemptable byte crosses a closed gate.
-gate_dwrr           DWRR with 64-byte quanta at line rate.                       Selection rate.
+gate_dwrr           DWRR classes with quanta of 1,500, 3,000 and 6,000 bytes,    Selection rate.
+                    each sent 100 frames of 1,000 bytes from its own port at
+                    once. The byte shares of the first 150 frames at the pins
+                    within two frames of the quanta.
 gate_short_window   A 300 ns and a 3 us window of class 3 with 300 to 1,518-byte Interval shorter than a frame.
                     frames. No frame starts in the short window.
 gate_max_sdu        A 2 us window. Frames over MAX_SDU dropped and counted per   Maximum SDU longer than the window.
@@ -404,11 +414,12 @@ preempt_gate_burst  Preemptable class 2 open 5 us and express class 7 open 7 us 
                     burst of three to five express frames reaches the pins 1,000
                     to 1,900 ns before it. An mPacket monitor of its own checks
                     every fragment and express frame against the gate windows of
-                    the model, and every frame arrives once.
+                    the model, and every frame arrives once. Traffic fills 25
+                    cycles, so every burst offset is used at least twice.
 preempt_flood_gates Back-to-back 64-byte and mixed-size preemptable frames       Guard hold under a preemptable flood.
                     through a gate open 2.5 us of 4 us, with express frames
                     between them. Every frame once and intact, none across a
-                    close.
+                    close. The three floods start 14 cycles (56 us) apart.
 preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a Cut rule of Port MAC section 3.5.4 at the pins.
                     step (Egress Scheduler section 7.1). Set-And-Hold-MAC and    Frames that cannot be cut once started.
                     Set-And-Release-MAC in a list that keeps the preemptable
@@ -416,6 +427,7 @@ preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a
                     fragment on the line once the list hold has reached the MAC
                     ends at its first permitted cut, and no preemptable byte
                     reaches the pins between Set-And-Hold-MAC and the release.
+                    Frames are sent in 11 cycles of the list for each value.
 pool_last_cells     Every allowance and cell reservation at 0 and                Writes with no free cell. Jumbo refused one
                     ``THRESHOLD_SHIFT`` at +7, so frames held by a closed        cell short of its size. Buffer at its last cell
                     ``ADMIN_GATE`` take the buffer down to 287, 3, 1 and 0 free  and at none.

@@ -1260,7 +1260,8 @@ package arn_tb_gate_tests_pkg;
         write_sch(24'h020 + 24'(4 * tclass[i]), quantum[i]);
         pins.class_of_ingress[ingress[i]] = tclass[i];
       end
-      for (int k = 0; k < 160; k++) begin
+      // 100 frames a class keep every class queued until 150 have been counted
+      for (int k = 0; k < 100; k++) begin
         foreach (ingress[i]) begin
           arn_frame item;
           item              = build_frame(station(port, 0), station(ingress[i], 0), size);

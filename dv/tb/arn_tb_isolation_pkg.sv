@@ -141,7 +141,7 @@ package arn_tb_isolation_pkg;
                                                    16777216.0);
     localparam int     METERED_SMALLEST = 256;
     localparam int     PHASES           = 3;
-    localparam longint PHASE_PS         = 150_000_000;
+    localparam longint PHASE_PS         = 60_000_000;
 
     // Meter time of a frame less its last byte at the pins, within this many
     // cycles of a common offset

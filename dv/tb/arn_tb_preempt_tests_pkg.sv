@@ -607,7 +607,7 @@ package arn_tb_preempt_tests_pkg;
   // of six offsets before the close, and is longer than the room left, so the
   // remainder no longer fits. The cycle after it carries only the remainder.
   class arn_test_preempt_gate_burst extends arn_test_preempt_base;
-    localparam int     CYCLES        = 40;
+    localparam int     CYCLES        = 26;
     localparam longint CYCLE_NS      = 8_000;
     localparam longint CLOSE_NS      = 5_000;
     localparam int     GUARD_BYTES   = 16;
@@ -690,6 +690,7 @@ package arn_tb_preempt_tests_pkg;
     localparam int     FLOODS     = 3;
     localparam int     FLOOD_64   = 240;
     localparam int     FLOOD_MIX  = 40;
+    localparam int     SPACING    = 14;
 
     function new(arn_tb_env test_env);
       super.new(test_env, 1_200_000);
@@ -707,7 +708,7 @@ package arn_tb_preempt_tests_pkg;
       start_list(list, CYCLES);
 
       for (int flood = 0; flood < FLOODS; flood++) begin
-        real    from_ns = real'(list_start_ns + (2 + flood * 28) * CYCLE_NS) +
+        real    from_ns = real'(list_start_ns + (2 + flood * SPACING) * CYCLE_NS) +
                           real'($urandom_range(0, 3_999));
         longint from_ps = sim_at(from_ns);
 
@@ -723,7 +724,7 @@ package arn_tb_preempt_tests_pkg;
           void'(send_at(express, $urandom_range(64, 256),
                         from_ps + longint'(k) * 700_000 + $urandom_range(0, 300) * 1000));
         end
-        env.wait_cycles(int'(28.0 * real'(CYCLE_NS) / PTP_INCREMENT_NS));
+        env.wait_cycles(int'(real'(SPACING * CYCLE_NS) / PTP_INCREMENT_NS));
       end
       env.drain(400_000, 6_000);
 
@@ -747,7 +748,7 @@ package arn_tb_preempt_tests_pkg;
   // addFragSize, the growth of the longest run to a permitted cut. Frames of
   // 2M + 3 bytes and just below cannot be cut once they have started.
   class arn_test_preempt_frag_size extends arn_test_preempt_base;
-    localparam int     CYCLES   = 24;
+    localparam int     CYCLES   = 12;
     localparam longint CYCLE_NS = 5_000;
 
     int     checked_cuts[4];

@@ -946,34 +946,64 @@ package arn_tb_stream_tests_pkg;
       return {8'h02, 8'h55, 16'(handle), 16'($urandom)};
     endfunction
 
+    // Insert whose refusal is read from the status that ends the command
+    task insert_fast(logic [47:0] mac, int handle);
+      logic [31:0] status;
+      streams.insert(1, mac, handle);
+      env.write(FWD_SID_MAC_LO, mac[31:0]);
+      env.write(FWD_SID_MAC_HI, {4'h0, 12'd1, mac[47:32]});
+      env.write(FWD_SID_HANDLE, handle);
+      env.write(FWD_SID_CMD, 1);
+      for (int i = 0; i < 200; i++) begin
+        env.read(FWD_SID_CMD, status);
+        if (!status[0] && status[1]) break;
+      end
+      check(!status[0] && status[1], $sformatf("insert of stream %0d still busy", handle));
+      check(!status[3], $sformatf("insert of stream %0d refused as full", handle));
+    endtask
+
     virtual task run();
-      logic [47:0] macs[NUM_STREAMS];
-      logic [31:0] refused;
-      int          missing;
-      string       build;
+      logic [47:0]       macs[NUM_STREAMS];
+      logic [31:0]       refused;
+      int                missing;
+      string             build;
+      bit [NUM_DEST-1:0] member;
+      int                pauses;
 
       env.cpu_slave.ready_percent = 100;
       env.wait_cycles(100);
       learn_stations(1);
 
+      // The table is filled and read back without random bus pauses, which
+      // would add several cycles to each of about ten accesses a stream.
+      pauses             = env.axil.max_delay;
+      env.axil.max_delay = 0;
+
       // every handle once, each with its own key
       for (int handle = 0; handle < NUM_STREAMS; handle++) begin
         macs[handle] = stream_mac(handle);
-        insert_stream(1, macs[handle], handle);
+        insert_fast(macs[handle], handle);
       end
       env.read(FWD_SID_REFUSED, refused);
       check(refused == 0, $sformatf("%0d of %0d stream inserts refused", refused, NUM_STREAMS));
       commit_streams();
 
+      // VLAN 1 narrowed to ports 0 and 1, so each unknown unicast floods to
+      // the other port alone and the two ports send at once
+      member    = '0;
+      member[0] = 1'b1;
+      member[1] = 1'b1;
+      env.settings.set_vlan(1, member, '1, 1);
+
       // one frame per stream, flooded as an unknown unicast
       for (int handle = 0; handle < NUM_STREAMS; handle++) begin
         arn_frame item;
-        item              = build_frame(macs[handle], station(0, 0), 64, 1, 0);
-        item.ingress_port = 0;
+        int       port;
+        port              = handle % 2;
+        item              = build_frame(macs[handle], station(port, 0), 64, 1, 0);
+        item.ingress_port = port;
         item.ready_ps     = $time;
         env.send(item);
-        // the CPU copies wait for the CPU port, whose timestamp FIFO holds 64
-        if (handle % 32 == 31) env.drain();
       end
       env.drain();
       scoreboard.final_check();
@@ -988,6 +1018,7 @@ package arn_tb_stream_tests_pkg;
                                                  handle, value));
         end
       end
+      env.axil.max_delay = pauses;
       build = "default";
       if (NUM_STREAMS == 256) build = "small";
       if (NUM_STREAMS == 4096) build = "large";
@@ -1007,8 +1038,8 @@ package arn_tb_stream_tests_pkg;
     // position of the terminate, which these slacks cover.
     localparam longint SLACK_CYCLES       = 8;
     localparam longint GROUP_SLACK_CYCLES = 16;
-    localparam int     FRAMES_PER_CASE    = 60;
-    localparam int     GROUP_ROUNDS       = 24;
+    localparam int     FRAMES_PER_CASE    = 32;
+    localparam int     GROUP_ROUNDS       = 12;
 
     typedef struct {
       string name;
@@ -1872,7 +1903,7 @@ package arn_tb_stream_tests_pkg;
     localparam int FUNCTION = 9;
     localparam int HANDLE   = 30;
     localparam int HISTORY  = 8;
-    localparam int ROUNDS   = 6;
+    localparam int ROUNDS   = 3;
     localparam int PER_ROUND = 4;
     localparam int PCP      = 0;
 

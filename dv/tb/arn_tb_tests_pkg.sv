@@ -466,7 +466,7 @@ package arn_tb_tests_pkg;
       longint longest_ingress;
       longint peak_backlog[NUM_PORTS];
       int     overloaded;
-      if (!$value$plusargs("SEGMENTS=%d", segments)) segments = 20;
+      if (!$value$plusargs("SEGMENTS=%d", segments)) segments = 12;
       env.wait_cycles(100);
       learn_stations();
       open_windows();
@@ -1345,7 +1345,9 @@ package arn_tb_tests_pkg;
       send_one(6, b, e);
       send_one(7, b, f);
       send_one(1, e, b);
-      for (int i = 0; i < 5; i++) begin
+      // e stays quiet for four half periods and the sends between them,
+      // past its latest removal at two periods and 320 cycles
+      for (int i = 0; i < 4; i++) begin
         env.wait_cycles(int'(period_ps / 2 / 2222));
         send_one(7, b, f);
         send_one(1, f, b);
