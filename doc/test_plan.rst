@@ -427,7 +427,6 @@ preempt_frag_size   addFragSize 1, 2 and 3 with HOLD_ADVANCE grown by 102.4 ns a
                     fragment on the line once the list hold has reached the MAC
                     ends at its first permitted cut, and no preemptable byte
                     reaches the pins between Set-And-Hold-MAC and the release.
-                    Frames are sent in 11 cycles of the list for each value.
 pool_last_cells     Every allowance and cell reservation at 0 and                Writes with no free cell. Jumbo refused one
                     ``THRESHOLD_SHIFT`` at +7, so frames held by a closed        cell short of its size. Buffer at its last cell
                     ``ADMIN_GATE`` take the buffer down to 287, 3, 1 and 0 free  and at none.

@@ -748,7 +748,7 @@ package arn_tb_preempt_tests_pkg;
   // addFragSize, the growth of the longest run to a permitted cut. Frames of
   // 2M + 3 bytes and just below cannot be cut once they have started.
   class arn_test_preempt_frag_size extends arn_test_preempt_base;
-    localparam int     CYCLES   = 12;
+    localparam int     CYCLES   = 24;
     localparam longint CYCLE_NS = 5_000;
 
     int     checked_cuts[4];
