@@ -42,22 +42,28 @@ export CCACHE_BASEDIR    ?= $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# Most unit runs take seconds while their models take minutes to compile, so
-# unit models are compiled without C++ optimization. The units listed in
-# UNIT_OPTIMIZED run longer than their optimized compile takes and are
-# compiled at -O1, as are the top-level models. CPU seconds to compile and
-# run, measured on one model each: bm 57 and 104 at -O0, 139 and 11 at -Os,
-# sched 25 and 120 at -O0, 39 and 15 at -Os. Verilator's default of -Os costs
-# far more than -O1 on the large files of a top-level model and runs no
-# faster: the default model's largest file (2.4 MB of C++) took 265 CPU
-# seconds at -Os, 49 at -O1 and 7 at -O0. The sched model compiled in 158
-# CPU seconds and ran in 60 at -Os, against 141 and 52 at -O1, and the bm
-# model in 262 and 23 at -Os, against 210 and 15 at -O1 (make unit-sched
-# and make unit-bm on this machine at a load of about 38).
+# Top-level models are compiled at -O1. Verilator's default of -Os costs far
+# more than -O1 on the large files of a top-level model and runs no faster:
+# the default model's largest file (2.4 MB of C++) took 265 CPU seconds at
+# -Os, 49 at -O1 and 7 at -O0. The sched model compiled in 158 CPU seconds
+# and ran in 60 at -Os, against 141 and 52 at -O1, and the bm model in 262
+# and 23 at -Os, against 210 and 15 at -O1 (make unit-sched and make unit-bm
+# on this machine at a load of about 38).
 MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1
-UNIT_OPT       := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-UNIT_OPTIMIZED := bm sched
-unit_opt        = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(MODEL_OPT),$(UNIT_OPT))
+
+# Unit models are compiled by scripts/unit_model.sh, which puts the files
+# that hold only testbench initial processes at -O0 and the design code at
+# the unit's level. Most unit runs take seconds while their models take
+# minutes to compile, so most units are compiled at -O0. The units listed in
+# UNIT_OPTIMIZED run longer than their optimized compile takes, and their
+# design code is compiled at -O1. CPU seconds to compile and run, measured
+# on one model each: bm 57 and 104 at -O0, 139 and 11 at -Os, sched 25 and
+# 120 at -O0, 39 and 15 at -Os, mac_rx 184 and 10 at -O0, 275 and 1 at -O1,
+# mac_tx 79 and 111 at -O0, 106 and 38 with its design code at -O1 (make
+# unit-mac_rx and make unit-mac_tx on this machine at a load of about 30).
+UNIT_VERILATOR := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing -j 2
+UNIT_OPTIMIZED := bm sched fwd mac mac_tx mac_link
+unit_level      = $(if $(filter $(1),$(UNIT_OPTIMIZED)),-O1,-O0)
 
 # Verilator joins its .cpp files into as many as it has build jobs. A unit
 # with mutant rows keeps them apart, so a row recompiles only the file that
@@ -128,7 +134,8 @@ $(addprefix unit-build-,$(UNIT_TESTS)): unit-build-%:
 	  echo "unit-$*-build is up to date"; \
 	else \
 	  mkdir -p build/unit/$*; \
-	  $(CHECK) unit-$*-build -- $(VERILATOR_SIM) $(call unit_opt,$*) $(call unit_groups,$*) --top-module tb_$* \
+	  $(CHECK) unit-$*-build -- scripts/unit_model.sh build/unit/$* Vtb_$* $(call unit_level,$*) -- \
+	    $(UNIT_VERILATOR) $(call unit_groups,$*) --top-module tb_$* \
 	    -f dv/unit/$*/tb.f --Mdir build/unit/$* -o Vtb_$*; \
 	fi
 

@@ -192,7 +192,8 @@ def copy_tree(unit, work):
     check scripts, the coverage configuration of every model build, the
     known-issues list that check.sh consults and the table, from which the
     Makefile takes the unit's build options."""
-    items = ["rtl", "Makefile", os.path.join("scripts", "check.sh"), COVERAGE_CONFIG, KNOWN,
+    items = ["rtl", "Makefile", os.path.join("scripts", "check.sh"),
+             os.path.join("scripts", "unit_model.sh"), COVERAGE_CONFIG, KNOWN,
              TABLE] + unit_sources(unit)
     for item in items:
         target = os.path.join(work, item)

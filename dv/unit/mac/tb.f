@@ -1,6 +1,3 @@
--CFLAGS -O2
--CFLAGS -flto
--LDFLAGS -flto
 -F rtl/pkg/pkg.f
 -F rtl/common/common.f
 -F rtl/mac/mac.f

@@ -1,4 +1,3 @@
--CFLAGS -O2
 -F rtl/pkg/pkg.f
 -F rtl/common/common.f
 -F rtl/mac/mac.f

@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# =============================================================================
+# unit_model.sh : compile a Verilated unit model at two optimization levels
+# =============================================================================
+# usage: scripts/unit_model.sh MDIR PREFIX OPT -- VERILATOR...
+# Runs Verilator without its build step, then compiles the model with the
+# generated make file. OPT is the level of the design's code. Files that hold
+# only testbench initial processes are compiled at -O0: they make up most of
+# the C++ of a unit model, because Verilator inlines every task call of a
+# test sequence, and they run once rather than every cycle.
+set -euo pipefail
+mdir=$1
+prefix=$2
+opt=$3
+shift 3
+[ "$1" = "--" ] && shift
+
+"$@"
+
+# -----------------------------------------------------------------------------
+# Split the generated files by what they hold
+# -----------------------------------------------------------------------------
+classes=$mdir/${prefix}_classes.mk
+read -r -a fast <<<"$(make -s -f - print <<EOF
+include $classes
+print:
+	@echo \$(VM_CLASSES_FAST)
+EOF
+)"
+read -r -a slow <<<"$(make -s -f - print <<EOF
+include $classes
+print:
+	@echo \$(VM_CLASSES_SLOW)
+EOF
+)"
+
+keep=()
+for class in "${fast[@]}"; do
+  names=$(grep -oE "^[A-Za-z].*\b${prefix}___024root___[A-Za-z0-9_]+\(${prefix}___024root\* vlSelf[^;]*\{$" \
+            "$mdir/$class.cpp" 2>/dev/null | sed -E "s/.*${prefix}___024root___([A-Za-z0-9_]+)\(.*/\1/" || true)
+  if [ -n "$names" ] && ! grep -qv '^eval_initial__TOP__Vtiming' <<<"$names"; then
+    slow+=("$class")
+  else
+    keep+=("$class")
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Compile
+# -----------------------------------------------------------------------------
+make -j 2 -C "$mdir" -f "$prefix.mk" \
+  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+  VM_CLASSES_FAST="${keep[*]}" VM_CLASSES_SLOW="${slow[*]}"
