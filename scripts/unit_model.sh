@@ -21,13 +21,13 @@ shift 3
 # Split the generated files by what they hold
 # -----------------------------------------------------------------------------
 classes=$mdir/${prefix}_classes.mk
-read -r -a fast <<<"$(make -s -f - print <<EOF
+read -r -a fast <<<"$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -f - print <<EOF
 include $classes
 print:
 	@echo \$(VM_CLASSES_FAST)
 EOF
 )"
-read -r -a slow <<<"$(make -s -f - print <<EOF
+read -r -a slow <<<"$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -f - print <<EOF
 include $classes
 print:
 	@echo \$(VM_CLASSES_SLOW)
