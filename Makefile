@@ -62,7 +62,7 @@ MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1
 # mac_tx 79 and 111 at -O0, 106 and 38 with its design code at -O1 (make
 # unit-mac_rx and make unit-mac_tx on this machine at a load of about 30).
 UNIT_VERILATOR := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing -j 2
-UNIT_OPTIMIZED := bm sched fwd mac mac_tx mac_link
+UNIT_OPTIMIZED := bm sched mac mac_tx mac_link
 unit_level      = $(if $(filter $(1),$(UNIT_OPTIMIZED)),-O1,-O0)
 
 # Verilator joins its .cpp files into as many as it has build jobs. A unit
