@@ -573,11 +573,12 @@ bytes by one, such as 69 bytes. Up to ten ports every size runs at line rate.
 6 Initialisation
 ================
 
-After reset the unit clears the reference count banks, one entry a cycle, and fills
-the four free stacks in parallel, two cells a cycle. Then every channel takes
-its first cell, one channel a cycle. ``bm_init_done`` is high after exactly
-``NUM_CELLS + NUM_CHANNELS`` rising clock edges after the reset is released.
-No write may arrive before.
+After reset the unit clears the four reference count banks in parallel, one
+entry of each a cycle, and fills the four free stacks in parallel, two cells a
+cycle. Then every channel takes its first cell, one channel a cycle.
+``bm_init_done`` is high after exactly ``BANK_CELLS + NUM_CHANNELS`` rising
+clock edges after the reset is released (8,209 in the default build). No
+write may arrive before.
 
 7 Conflicts
 ===========

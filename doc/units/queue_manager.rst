@@ -18,7 +18,7 @@ The unit is built from the following modules.
 Module                Function
 ===================== ======================================================
 ``arn_qm_expand``     Frame FIFOs, class room, copy expansion and edits
-``arn_qm_free_list``  Descriptor free stack, its register cache and the sweep
+``arn_qm_free_list``  Descriptor free stack, register cache, fresh counter
 ``arn_queue_manager`` Queue state, RAMs, dequeue arbitration, jobs, registers
 ===================== ======================================================
 
@@ -163,19 +163,23 @@ reloaded without a second read.
 -------------
 
 Free descriptor indices are kept on a stack in the free-stack RAM, below a
-cache of eight registers. An enqueue takes its descriptor from the cache, a
-dequeue returns its descriptor to the cache, and neither touches the RAM. The
-cache is refilled from the RAM, one index a cycle with one cycle of latency,
-while it holds fewer than four indices including those in flight, and spills
-one index a cycle to the RAM while it holds more than six. Refill, spill and
-the sweep are the only RAM accesses, one a cycle at most, so allocation keeps
-up with one enqueue every cycle.
+cache of eight registers, and above a fresh counter. The fresh counter holds
+the indices that were never handed out since reset, from its value up to
+``NUM_DESC - 1``. An enqueue takes its descriptor from the cache, a dequeue
+returns its descriptor to the cache, and neither touches the RAM. The cache
+is refilled one index a cycle with one cycle of latency while it holds fewer
+than four indices including those in flight, from the RAM while the stack
+holds any and from the fresh counter when it is empty. The cache spills one
+index a cycle to the RAM while it holds more than six. Refill from the RAM and
+spill are the only RAM accesses, one a cycle at most, so allocation keeps up
+with one enqueue every cycle. The stack can never hold more indices than the
+fresh counter has handed out, which the bound checker asserts.
 
-After reset the sweep writes every index to the stack, one a cycle, and
-``qm_init_done`` rises when it ends. The sweep takes ``NUM_DESC`` cycles
-(16,384 in the default build, 4,096 at 256 KiB and 65,536 at 4 MiB). The cache
-fills in the first cycles after the sweep. When the pool is empty, expansion
-waits, the frame FIFOs fill and admission sees ``qm_bm_class_room`` fall.
+The stack RAM needs no initialisation, because an index enters it only when it
+is returned. ``qm_init_done`` rises in the first cycle after reset, and the
+cache fills from the fresh counter in the next four cycles. When the pool is
+empty, expansion waits, the frame FIFOs fill and admission sees
+``qm_bm_class_room`` fall.
 
 5 Queue State and Timing
 ========================
@@ -232,11 +236,11 @@ The registers are listed in the following table.
 Offset          Name          Access Reset        Description
 =============== ============= ====== ============ =============================================
 0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes served by the priority FIFO
-0x0004          STATUS        R      0x00000000   Bit 0, sweep done (``qm_init_done``)
+0x0004          STATUS        R      0x00000000   Bit 0, ready (``qm_init_done``)
 0x0008          ERRORS        RW1C   0x00000000   Bit 0 FIFO_OVERFLOW, a frame arrived at a full
                                                   frame FIFO and was lost. Bit 1 TS_LOST, a CPU
                                                   copy was linked with its timestamp FIFO full
-0x000C          FREE_DESC     R      0            Free descriptors, ``NUM_DESC`` after the sweep
+0x000C          FREE_DESC     R      0            Free descriptors, ``NUM_DESC`` after reset
 0x0010          FIFO_LEVEL    R      0x00000000   Bits 7:0 priority FIFO, bits 15:8 bulk FIFO,
                                                   frames held
 0x0014          FIFO_PEAK     RW     0x00000000   Bits 7:0 and 15:8, highest level of each FIFO.

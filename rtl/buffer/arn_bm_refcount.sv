@@ -11,7 +11,7 @@ module arn_bm_refcount
 
   // init sweep
   input  logic          init_sweep_valid,
-  input  cell_addr_t    init_sweep_cell,
+  input  logic [BANK_AW-1:0] init_sweep_index,
 
   // copies admitted, one frame a cycle
   input  logic          adm_ref_valid,
@@ -182,8 +182,8 @@ module arn_bm_refcount
       addr  = op_head.head.index;
       wdata = '0;
       if (init_sweep_valid) begin
-        en   = init_sweep_cell.bank == BANK_W'(b);
-        addr = init_sweep_cell.index;
+        en   = 1'b1;
+        addr = init_sweep_index;
       end else if (set_hit) begin
         addr  = adm_ref_head.index;
         wdata = adm_ref_copies;

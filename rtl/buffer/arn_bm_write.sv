@@ -12,7 +12,7 @@ module arn_bm_write
   // initialisation
   input  logic                              stack_init_done,
   output logic                              init_sweep_valid,
-  output cell_addr_t                        init_sweep_cell,
+  output logic [BANK_AW-1:0]                init_sweep_index,
   output logic                              bm_init_done,
 
   // ingress writes
@@ -64,8 +64,8 @@ module arn_bm_write
   // ---------------------------------------------------------------------------
   // Init sequence
   // ---------------------------------------------------------------------------
-  // The sweep clears one reference entry a cycle, then every channel takes
-  // its first cell, one channel a cycle.
+  // The sweep clears one reference entry of every bank a cycle, then every
+  // channel takes its first cell, one channel a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_state_q <= INIT_SWEEP;
@@ -74,7 +74,7 @@ module arn_bm_write
       unique case (init_state_q)
         INIT_SWEEP: begin
           init_count_q <= init_count_q + 1'b1;
-          if (init_count_q == CELL_AW'(NUM_CELLS - 1)) begin
+          if (init_count_q == CELL_AW'(BANK_CELLS - 1)) begin
             init_state_q <= INIT_ALLOC;
             init_count_q <= '0;
           end
@@ -94,7 +94,7 @@ module arn_bm_write
   end
 
   assign init_sweep_valid = (init_state_q == INIT_SWEEP);
-  assign init_sweep_cell  = cell_addr_t'(init_count_q);
+  assign init_sweep_index = BANK_AW'(init_count_q);
   assign bm_init_done     = (init_state_q == INIT_DONE);
 
   // ---------------------------------------------------------------------------

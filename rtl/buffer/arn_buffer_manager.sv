@@ -52,7 +52,7 @@ module arn_buffer_manager
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0]              stack_init_done;
   logic                              init_sweep_valid;
-  cell_addr_t                        init_sweep_cell;
+  logic [BANK_AW-1:0]                init_sweep_index;
   logic [NUM_BANKS-1:0]              alloc_stack_pop;
   logic [NUM_BANKS-1:0][BANK_AW-1:0] stack_alloc_index;
   logic [NUM_BANKS-1:0]              stack_alloc_ready;
@@ -126,7 +126,7 @@ module arn_buffer_manager
     .rst_n              (core_rst_n),
     .stack_init_done    (&stack_init_done),
     .init_sweep_valid   (init_sweep_valid),
-    .init_sweep_cell    (init_sweep_cell),
+    .init_sweep_index   (init_sweep_index),
     .bm_init_done       (bm_init_done),
     .fwd_bm_wr_valid    (fwd_bm_wr_valid),
     .fwd_bm_wr_chan     (fwd_bm_wr_chan),
@@ -251,7 +251,7 @@ module arn_buffer_manager
     .clk                    (core_clk),
     .rst_n                  (core_rst_n),
     .init_sweep_valid       (init_sweep_valid),
-    .init_sweep_cell        (init_sweep_cell),
+    .init_sweep_index       (init_sweep_index),
     .adm_ref_valid          (adm_ref_valid),
     .adm_ref_head           (adm_ref_head),
     .adm_ref_copies         (adm_ref_copies),

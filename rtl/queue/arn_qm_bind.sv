@@ -27,12 +27,13 @@ bind arn_queue_manager arn_qm_checker u_qm_checker (
 bind arn_qm_free_list arn_qm_free_list_checker u_free_list_checker (
   .core_clk        (core_clk),
   .core_rst_n      (core_rst_n),
-  .sweep_q         (sweep_q),
+  .ready_q         (ready_q),
   .link_free_alloc (link_free_alloc),
   .link_free_push  (link_free_push),
   .spill           (spill),
   .refill          (refill),
   .cache_count_q   (cache_count_q),
   .stack_ptr_q     (stack_ptr_q),
+  .fresh_q         (fresh_q),
   .free_regs_count (free_regs_count)
 );

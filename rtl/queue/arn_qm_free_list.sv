@@ -25,14 +25,19 @@ module arn_qm_free_list
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                             sweep_q;
+  logic                             ready_q;
   desc_count_t                      stack_ptr_q;
+  desc_count_t                      fresh_q;
+  logic                             fresh_left;
   desc_addr_t [CACHE_DEPTH-1:0]     cache_q;
   desc_addr_t [CACHE_DEPTH-1:0]     cache_next;
   logic       [CACHE_W-1:0]         cache_count_q;
   logic       [CACHE_W-1:0]         cache_top;
   logic                             refill_pending_q;
+  logic                             refill_fresh_q;
+  desc_addr_t                       refill_fresh_addr_q;
   logic                             refill;
+  logic                             refill_fresh;
   logic                             spill;
   desc_addr_t                       spill_addr;
 
@@ -43,26 +48,29 @@ module arn_qm_free_list
   desc_addr_t                       ram_rdata;
 
   // ---------------------------------------------------------------------------
-  // Initialisation sweep
+  // Start
   // ---------------------------------------------------------------------------
-  // The stack is filled with every descriptor index, one a cycle, and the
-  // cache starts empty. The sweep takes NUM_DESC cycles.
+  // The free descriptors are the stack and those never handed out, counted
+  // from fresh_q up. Those are taken in index order once the stack is empty,
+  // so the stack RAM needs no initialisation sweep.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      sweep_q <= 1'b1;
-    end else if (sweep_q && (stack_ptr_q == desc_count_t'(NUM_DESC - 1))) begin
-      sweep_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else if (!ready_q) begin
+      ready_q <= 1'b1;
     end
   end
 
-  assign free_init_done = !sweep_q;
+  assign free_init_done = ready_q;
+  assign fresh_left     = (fresh_q != desc_count_t'(NUM_DESC));
 
   // ---------------------------------------------------------------------------
   // Cache refill and spill
   // ---------------------------------------------------------------------------
-  assign spill  = !sweep_q && (cache_count_q > CACHE_W'(CACHE_SPILL_LEVEL)) && !refill_pending_q;
-  assign refill = !sweep_q && !spill && (stack_ptr_q != '0)
-                  && ((cache_count_q + CACHE_W'(refill_pending_q)) < CACHE_W'(CACHE_FILL_LEVEL));
+  assign spill        = ready_q && (cache_count_q > CACHE_W'(CACHE_SPILL_LEVEL)) && !refill_pending_q;
+  assign refill       = ready_q && !spill && ((stack_ptr_q != '0) || fresh_left)
+                        && ((cache_count_q + CACHE_W'(refill_pending_q)) < CACHE_W'(CACHE_FILL_LEVEL));
+  assign refill_fresh = refill && (stack_ptr_q == '0);
 
   assign free_link_avail = (cache_count_q != '0);
   assign free_link_addr  = cache_q[cache_count_q - 1'b1];
@@ -83,7 +91,7 @@ module arn_qm_free_list
       cache_top             = cache_top + 1'b1;
     end
     if (refill_pending_q) begin
-      cache_next[cache_top] = ram_rdata;
+      cache_next[cache_top] = refill_fresh_q ? refill_fresh_addr_q : ram_rdata;
       cache_top             = cache_top + 1'b1;
     end
   end
@@ -92,15 +100,27 @@ module arn_qm_free_list
     if (!core_rst_n) begin
       cache_count_q    <= '0;
       refill_pending_q <= 1'b0;
+      refill_fresh_q   <= 1'b0;
       stack_ptr_q      <= '0;
+      fresh_q          <= '0;
     end else begin
       cache_count_q    <= cache_top;
       refill_pending_q <= refill;
-      if (sweep_q || spill) begin
+      refill_fresh_q   <= refill_fresh;
+      if (spill) begin
         stack_ptr_q <= stack_ptr_q + 1'b1;
-      end else if (refill) begin
+      end else if (refill && !refill_fresh) begin
         stack_ptr_q <= stack_ptr_q - 1'b1;
       end
+      if (refill_fresh) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (refill_fresh) begin
+      refill_fresh_addr_q <= desc_addr_t'(fresh_q);
     end
   end
 
@@ -113,10 +133,10 @@ module arn_qm_free_list
   // ---------------------------------------------------------------------------
   // Stack RAM
   // ---------------------------------------------------------------------------
-  assign ram_en    = sweep_q || spill || refill;
-  assign ram_we    = sweep_q || spill;
-  assign ram_addr  = refill ? desc_addr_t'(stack_ptr_q - 1'b1) : desc_addr_t'(stack_ptr_q);
-  assign ram_wdata = sweep_q ? desc_addr_t'(stack_ptr_q) : spill_addr;
+  assign ram_en    = spill || (refill && !refill_fresh);
+  assign ram_we    = spill;
+  assign ram_addr  = spill ? desc_addr_t'(stack_ptr_q) : desc_addr_t'(stack_ptr_q - 1'b1);
+  assign ram_wdata = spill_addr;
 
   arn_ram_1rw #(
     .WIDTH (DESC_AW),
@@ -130,6 +150,7 @@ module arn_qm_free_list
     .rdata (ram_rdata)
   );
 
-  assign free_regs_count = stack_ptr_q + desc_count_t'(cache_count_q) + desc_count_t'(refill_pending_q);
+  assign free_regs_count = stack_ptr_q + desc_count_t'(cache_count_q) + desc_count_t'(refill_pending_q)
+                           + (desc_count_t'(NUM_DESC) - fresh_q);
 
 endmodule

@@ -8,13 +8,14 @@ module arn_qm_free_list_checker
 (
   input logic                 core_clk,
   input logic                 core_rst_n,
-  input logic                 sweep_q,
+  input logic                 ready_q,
   input logic                 link_free_alloc,
   input logic                 link_free_push,
   input logic                 spill,
   input logic                 refill,
   input logic [CACHE_W-1:0]   cache_count_q,
   input desc_count_t          stack_ptr_q,
+  input desc_count_t          fresh_q,
   input desc_count_t          free_regs_count
 );
 
@@ -25,17 +26,19 @@ module arn_qm_free_list_checker
     link_free_alloc |-> cache_count_q != '0)
   else $error("descriptor allocated from an empty cache");
 
-  a_no_traffic_in_sweep :
+  a_no_traffic_at_start :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    sweep_q |-> !link_free_alloc && !link_free_push);
+    !ready_q |-> !link_free_alloc && !link_free_push);
 
   a_cache_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     cache_count_q <= CACHE_W'(CACHE_DEPTH));
 
+  // The stack holds only descriptors that were handed out before.
   a_stack_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    stack_ptr_q <= desc_count_t'(NUM_DESC) && free_regs_count <= desc_count_t'(NUM_DESC))
+    fresh_q <= desc_count_t'(NUM_DESC) && stack_ptr_q <= fresh_q
+    && free_regs_count <= desc_count_t'(NUM_DESC))
   else $error("more free descriptors than the pool holds");
 
   a_one_ram_access :

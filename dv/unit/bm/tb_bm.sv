@@ -19,7 +19,7 @@ module tb_bm;
   localparam int POOL_RESET     = NUM_CELLS - NUM_CHANNELS - NUM_CHANNELS * ALLOWANCE
                                   - NUM_QUEUES * CELL_RESERVE;
   localparam int DPOOL_RESET    = NUM_DESC - NUM_QUEUES * DESC_RESERVE;
-  localparam int INIT_CYCLES    = NUM_CELLS + NUM_CHANNELS;
+  localparam int INIT_CYCLES    = BANK_CELLS + NUM_CHANNELS;
   localparam int TX_DEPTH       = 32;
   localparam int EDIT_LATENCY   = 3;
   localparam int LATE_STEPS     = 4;

@@ -42,7 +42,7 @@ module tb_bm_alloc_formal
   logic                              write_adm_stored;
   logic [NUM_BANKS-1:0]              stack_init_done;
   logic                              init_sweep_valid;
-  cell_addr_t                        init_sweep_cell;
+  logic [BANK_AW-1:0]                init_sweep_index;
   logic [NUM_BANKS-1:0]              alloc_stack_pop;
   logic [NUM_BANKS-1:0][BANK_AW-1:0] stack_alloc_index;
   logic [NUM_BANKS-1:0]              stack_alloc_ready;
@@ -76,7 +76,7 @@ module tb_bm_alloc_formal
     .rst_n              (rst_n),
     .stack_init_done    (&stack_init_done),
     .init_sweep_valid   (init_sweep_valid),
-    .init_sweep_cell    (init_sweep_cell),
+    .init_sweep_index   (init_sweep_index),
     .bm_init_done       (bm_init_done),
     .fwd_bm_wr_valid    (fwd_bm_wr_valid),
     .fwd_bm_wr_chan     (wr_chan),

@@ -72,7 +72,7 @@ module tb_bm_owner_formal
 
   logic [NUM_BANKS-1:0]              stack_init_done;
   logic                              init_sweep_valid;
-  cell_addr_t                        init_sweep_cell;
+  logic [BANK_AW-1:0]                init_sweep_index;
   logic [NUM_BANKS-1:0]              alloc_stack_pop;
   logic [NUM_BANKS-1:0][BANK_AW-1:0] stack_alloc_index;
   logic [NUM_BANKS-1:0]              stack_alloc_ready;
@@ -122,7 +122,7 @@ module tb_bm_owner_formal
     .rst_n              (rst_n),
     .stack_init_done    (&stack_init_done),
     .init_sweep_valid   (init_sweep_valid),
-    .init_sweep_cell    (init_sweep_cell),
+    .init_sweep_index   (init_sweep_index),
     .bm_init_done       (bm_init_done),
     .fwd_bm_wr_valid    (fwd_bm_wr_valid),
     .fwd_bm_wr_chan     (wr_chan),
@@ -189,7 +189,7 @@ module tb_bm_owner_formal
     .clk                    (clk),
     .rst_n                  (rst_n),
     .init_sweep_valid       (init_sweep_valid),
-    .init_sweep_cell        (init_sweep_cell),
+    .init_sweep_index       (init_sweep_index),
     .adm_ref_valid          (adm_ref_valid),
     .adm_ref_head           (adm_ref_head),
     .adm_ref_copies         (adm_ref_copies),
