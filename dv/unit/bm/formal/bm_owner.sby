@@ -1,19 +1,20 @@
 [tasks]
 bmc
-bmc_place
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 31
-bmc_place: mode bmc
-bmc_place: depth 30
+cover: mode cover
+cover: depth 64
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc --nomem yices
 
 [script]
 bmc: read_slang -D ARN_NUM_PORTS=2 -D ARN_BUFFER_BYTES=512 arn_pkg.sv arn_bm_pkg.sv arn_fifo.sv arn_ram_1rw.sv arn_bm_free_stack.sv arn_bm_write.sv arn_bm_refcount.sv arn_bm_release.sv arn_bm_reader.sv tb_bm_owner_formal.sv --top tb_bm_owner_formal
-bmc_place: read_slang -D ARN_NUM_PORTS=2 -D ARN_BUFFER_BYTES=512 -D ARN_FORMAL_PLACE arn_pkg.sv arn_bm_pkg.sv arn_fifo.sv arn_ram_1rw.sv arn_bm_free_stack.sv arn_bm_write.sv arn_bm_refcount.sv arn_bm_release.sv arn_bm_reader.sv tb_bm_owner_formal.sv --top tb_bm_owner_formal
+cover: read_slang -D ARN_FORMAL_SCENE -D ARN_NUM_PORTS=2 -D ARN_BUFFER_BYTES=512 arn_pkg.sv arn_bm_pkg.sv arn_fifo.sv arn_ram_1rw.sv arn_bm_free_stack.sv arn_bm_write.sv arn_bm_refcount.sv arn_bm_release.sv arn_bm_reader.sv tb_bm_owner_formal.sv --top tb_bm_owner_formal
 prep -top tb_bm_owner_formal
 async2sync
 

@@ -169,7 +169,7 @@ module tb_bm_alloc_formal
   // A cell is on its bank's stack when it is in the live part of the cache,
   // in a stack RAM word below the word count, or in the RAM word on its way
   // back into the cache.
-  logic [2:0] on_stack [NUM_CELLS];
+  logic [4:0] on_stack [NUM_CELLS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stack
     logic [CACHE_AW-1:0]  head;
@@ -194,7 +194,7 @@ module tb_bm_alloc_formal
     end
 
     for (genvar i = 0; i < BANK_CELLS; i++) begin : g_cell
-      logic [2:0] count;
+      logic [4:0] count;
 
       always_comb begin
         count = '0;
@@ -205,13 +205,13 @@ module tb_bm_alloc_formal
         end
         for (int w = 0; w < STACK_WORDS; w++) begin
           if (2'(w) < words) begin
-            count = count + 3'(ram[w][BANK_AW-1:0] == BANK_AW'(i))
-                          + 3'(ram[w][2*BANK_AW-1:BANK_AW] == BANK_AW'(i));
+            count = count + 5'(ram[w][BANK_AW-1:0] == BANK_AW'(i))
+                          + 5'(ram[w][2*BANK_AW-1:BANK_AW] == BANK_AW'(i));
           end
         end
         if (fill) begin
-          count = count + 3'(fill_data[BANK_AW-1:0] == BANK_AW'(i))
-                        + 3'(fill_data[2*BANK_AW-1:BANK_AW] == BANK_AW'(i));
+          count = count + 5'(fill_data[BANK_AW-1:0] == BANK_AW'(i))
+                        + 5'(fill_data[2*BANK_AW-1:BANK_AW] == BANK_AW'(i));
         end
       end
 
@@ -232,12 +232,12 @@ module tb_bm_alloc_formal
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       for (int x = 0; x < NUM_CELLS; x++) begin
         // one place: taken or on its stack, never both and never neither
         if (stack_init_done == '1) begin
-          assert (3'(taken_q[x]) + on_stack[x] == 3'd1);
+          assert (5'(taken_q[x]) + on_stack[x] == 5'd1);
         end
         // a cell leaves a stack only while free
         assert (!popped[x] || !taken_q[x]);
@@ -270,6 +270,18 @@ module tb_bm_alloc_formal
           end
         end
       end
+      // the cell being written is no longer any channel's pre-allocated cell
+      assert ((written_q & ~taken_q) == '0);
+      if (!bm_init_done) begin
+        assert (written_q == '0);
+        assert (!write_ram_valid_s1);
+      end
+      if (write_ram_valid_s1) begin
+        assert (taken_q[write_ram_cell_s1] && !written_q[write_ram_cell_s1]);
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          assert (u_write.prealloc_q[c] != write_ram_cell_s1);
+        end
+      end
       if (bm_init_done) begin
         assert ($countones(taken_q & ~written_q) == NUM_CHANNELS + int'(write_ram_valid_s1));
       end
@@ -279,7 +291,7 @@ module tb_bm_alloc_formal
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stack_check
     assign level_of[b] = g_stack[b].level;
 
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (rst_n && g_bank[b].u_free_stack.sweep_busy_q) begin
         assert (g_stack[b].level == '0);
         assert (!g_stack[b].fill);
@@ -290,6 +302,19 @@ module tb_bm_alloc_formal
         assert (g_bank[b].u_free_stack.sweep_busy_q == (u_write.init_count_q < CELL_AW'(STACK_WORDS)));
         assert (!g_bank[b].u_free_stack.sweep_busy_q
                 || (CELL_AW'(g_bank[b].u_free_stack.sweep_word_q) == u_write.init_count_q));
+      end
+      // the sweep leaves every word it passed holding its two cells, and a
+      // fill returns the word it has just taken off the stack
+      if (rst_n && g_bank[b].u_free_stack.sweep_busy_q) begin
+        for (int w = 0; w < STACK_WORDS; w++) begin
+          if (w < int'(g_bank[b].u_free_stack.sweep_word_q)) begin
+            assert (g_stack[b].ram[w] == {BANK_AW'(2 * w + 1), BANK_AW'(2 * w)});
+          end
+        end
+      end
+      if (rst_n && g_stack[b].fill) begin
+        assert (g_stack[b].fill_data == g_stack[b].ram[g_stack[b].words[0]]);
+        assert (g_stack[b].level <= (CACHE_AW + 1)'(STACK_FILL_LEVEL + 2));
       end
       if (rst_n && (stack_init_done == '1)) begin
         assert (g_stack[b].level <= (CACHE_AW + 1)'(STACK_CACHE_DEPTH));
