@@ -460,9 +460,11 @@ listed in the following table.
        reference leaves, was not proved.
      - high
      - A shadow owner of every cell is kept by the proof harnesses and by
-       the bound checker ``arn_bm_owner_checker`` (Arnhem-TSN Buffer
+       the bound checker ``arn_bm_owner_checker``, which also requires every
+       cell without a reference to be owed to the stacks by the release
+       engine, a reference count decision or the reader (Arnhem-TSN Buffer
        Manager, section 9). The proof is bounded (known-issues list).
-     - ``make formal-bm.bm_owner.bmc`` (depth 31),
-       ``make formal-bm.bm_owner.bmc_place`` (depth 30) and
-       ``make formal-bm.bm_alloc.bmc`` (depth 29). ``unit-bm`` runs the
-       checker in every phase.
+     - ``make formal-bm.bm_owner.bmc`` (depth 29),
+       ``make formal-bm.bm_alloc.bmc`` (depth 29) and ``make
+       formal-bm.bm_owner.cover`` (exhaustion, discard during a read, fill
+       and drain). ``unit-bm`` and every top-level test run the checker.

@@ -42,9 +42,16 @@ listed in the following table.
 
 The following features of the requirements are not built in this release.
 
-* The cell conservation proof (Arnhem-TSN Buffer Manager, section 9) is
-  bounded at 31 cycles and reaches neither buffer exhaustion nor a fill and
-  drain of all 16 cells (section 4.4).
+* The cell ownership proof (Arnhem-TSN Buffer Manager, section 9) is
+  bounded at 29 cycles, of which the init sequence takes 22. Its cover task
+  reaches buffer exhaustion with multicast copies waiting in 34 cycles, a
+  discard of one copy while another copy of the frame is read in 38 and a
+  fill and drain of all 16 cells in 62, all beyond the proved depth, where
+  the assertions hold only along the cover traces. k-induction of the
+  smaller ``bm_alloc`` task did not finish one step in five minutes and
+  ``abc pdr`` left part of its assertions open after eight, and neither was
+  tried on ``bm_owner``, whose release engine and reader have no invariants
+  written (section 4.4).
 * The gate compliance proof (Egress Scheduler, section 10.1) is bounded at
   29 cycles from reset (``bmc``, all traffic free) and at 33 cycles
   (``bmc_frames``, short frames), which covers only the first cycles of line
@@ -359,13 +366,15 @@ not fixed.
   or a reservation lowered under traffic, can take the buffer to its last
   cell. The write that finds no cell is cut and its frame dropped, counted
   in RX_QUEUE_FULL, so a frame admission would have kept can be lost.
-* The cell ownership proof is bounded at 31 cycles, of which the init
-  sequence takes 22, so it reaches neither buffer exhaustion nor a fill and
-  drain of all 16 cells, and it leaves out admission's counters, FRER
-  refunds and edits. Exhaustion with multicast copies waiting, cut writes
-  and discards among read copies are checked only in simulation, by the
-  bound checkers in ``unit-bm``, where no test counts a discard that meets a
-  read of the same frame.
+* The cell ownership proof decides admission in one cycle instead of two,
+  leaves out admission's counters, the register block, edits, the data words
+  and writes on the preemptable and CPU channels, and its transmit FIFOs
+  always have room. It proves that no cell reaches a free stack before its
+  last reference leaves and that every such cell is owed to the stacks, but
+  not how late the free comes. On all paths, exhaustion with multicast
+  copies waiting, cut writes and discards among read copies are checked only
+  in simulation, by the bound checkers in ``unit-bm``, where no test counts a
+  discard that meets a read of the same frame.
 * The CPU channel's read share can be delayed further while writes keep
   hitting the bank of its next cell.
 * Shared admission is checked against the frame's cells times every

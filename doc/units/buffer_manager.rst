@@ -646,70 +646,148 @@ traffic stops, as do all the use counters to zero.
 9 Cell Ownership Proof
 ======================
 
-Two SymbiYosys files check the ownership of cells to a bounded depth on the
-unit's own modules, built at two ports and 16 cells (``ARN_NUM_PORTS`` = 2, ``ARN_BUFFER_BYTES`` =
-512), so each of the four banks holds four cells and five channels hold one
-pre-allocated cell each. The harnesses keep a shadow owner for every cell,
-taken or free, with the number of references still to leave: one for the
-channel while the cell waits or its frame arrives, then one for each admitted
-copy. Every property is an immediate assertion checked in every cycle.
+9.1 Harnesses
+-------------
 
-The properties are listed in the following table.
+Two SymbiYosys files check the ownership of cells on the unit's own modules,
+built at two ports and 16 cells (``ARN_NUM_PORTS`` = 2,
+``ARN_BUFFER_BYTES`` = 512), so each of the four banks holds four cells and
+five channels hold one pre-allocated cell each. ``bm_owner`` runs the write
+path, the four free stacks with their caches, the reference counts, the
+release engine and the reader. ``bm_alloc`` runs the write path and the free
+stacks alone, with frees of any two written cells in a cycle.
 
-========================== ================================================================
-Property                   Assertion
-========================== ================================================================
-One place                  A cell is taken, or it is exactly once on its bank's stack: in the live part of the cache, in a stack RAM word below the word count, or in the word on its way into the cache. The free counts and the taken cells add up to 16.
-Pop of a free cell         A cell leaves a stack only while the shadow has it free.
-Write to an own cell       A write lands only on a taken cell that its channel holds unwritten.
-Free after last reference  A cell reaches a stack only when it is taken and has no reference left.
-No underflow               A read or a discard never takes a reference that the cell does not hold, and the unit's reference count at a decrement is between 1 and the number of destinations.
-========================== ================================================================
+The ``bm_owner`` harness takes the place of forwarding, policing, admission
+and the queue manager. The express channels of both ports write one word a
+cycle, and a channel may start its next frame while up to two of its frames
+wait for their records. Any write can find no cell and be cut, because the
+in-flight allowance is not modelled. Records arrive in frame order with any
+verdict, destination mask and refund, and every destination with room in its
+queue of four copies is admitted. The closed FIFO guard of admission is not
+modelled either, so no property depends on it. Jobs go to the express
+channel of each port and to the CPU channel, at most two per channel as the
+scheduler sends them, and any of them can be a discard. The transmit FIFOs
+always have room. Register writes, edits and the data words are left out,
+and the data banks keep only the next pointers.
+
+9.2 Shadow owner
+----------------
+
+The harness keeps a shadow owner for every cell. A cell is free, or taken by
+one of the following owners:
+
+* a channel, as its pre-allocated cell or the cell being written,
+* a channel, as a written cell of a frame that has not left admission,
+* a stored frame, with one reference for each admitted copy still to read or
+  discard it,
+* the path back to the free stacks, once no reference is left.
+
+A cell of a single copy has no reference left once it is read. The cells of
+a multicast frame have none left once every copy has read or discarded every
+cell. Such a cell is owed to the stacks by the release engine (its pending
+count), by a reference count decision still to come, or by the reader's free
+stage, which frees a single copy's cell two cycles after its read.
+
+9.3 Properties
+--------------
+
+The properties are immediate assertions, checked in every cycle after reset,
+and are listed in the following table.
+
+=========================== ==========================================================================
+Property                    Assertion
+=========================== ==========================================================================
+One place                   A taken cell is on no stack, and a free cell is exactly once on its bank's stack: in the live part of the cache, in a stack RAM word below the word count, or in the word on its way into the cache. The free counts and the taken cells add up to 16.
+Pop of a free cell          A cell leaves a stack only while the shadow has it free.
+Write to an own cell        A write lands only on a taken, unwritten cell with the channel's reference alone.
+Channel cells               The unwritten cells are the five pre-allocated cells and the cell being written. The written cells before admission are those of the channels' open and waiting frames.
+Free after last reference   A cell reaches a stack only when no reference to it is left, and at most once in a cycle. The reader and the release engine never free into one stack port in the same cycle.
+Release after last copy     A frame goes from the reference counts to the release engine only when no copy holds a cell of it.
+Dead cells owed             The cells with no reference left equal the release engine's pending count, plus the cells of reference count decisions still to come, plus the reader's frees in flight.
+Copies drain                With no copy queued or out, no frame holds a cell.
+No underflow or wrap        A read or a discard never takes a reference that the cell does not hold, and no cell has more references than destinations. The unit's own count at a decrement is between 1 and the number of destinations.
+No FIFO overflow            The closed and copy FIFOs of the release engine, the decrement FIFO of the reference counts and the reader's job FIFOs never take an entry when full.
+=========================== ==========================================================================
+
+Together these place every cell in exactly one owner in every cycle. A cell
+can neither be lost, since a cell without a reference must be owed to the
+stacks, nor reach a stack twice or before its last reference leaves. The
+proof checks that a free is never early. It does not bound how late a free
+comes (section 4.4 of the known-issues list names the one-cycle lag of reader
+frees).
+
+9.4 Tasks and results
+---------------------
 
 The tasks are listed in the following table.
 
-========================== ============================================ ========== ====== ====================================
-Task                       Blocks                                       Engine     Depth  Make target
-========================== ============================================ ========== ====== ====================================
-``bm_owner`` ``bmc``       Write path, free stacks and caches,          abc bmc3   31     ``make formal-bm.bm_owner.bmc``
-                           reference counts, release engine, reader
-``bm_owner`` ``bmc_place`` The same, with one place against the stacks  abc bmc3   30     ``make formal-bm.bm_owner.bmc_place``
-``bm_alloc`` ``bmc``       Write path, free stacks and caches           abc bmc3   30     ``make formal-bm.bm_alloc.bmc``
-========================== ============================================ ========== ====== ====================================
+========================== ================================== ============== ===== ==================================
+Task                       Checks                             Engine         Depth Make target
+========================== ================================== ============== ===== ==================================
+``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       29    ``make formal-bm.bm_owner.bmc``
+``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    ``make formal-bm.bm_owner.cover``
+``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       29    ``make formal-bm.bm_alloc.bmc``
+                           invariants of the init sequence,
+                           the stacks and the channels
+========================== ================================== ============== ===== ==================================
 
-In ``bm_owner`` the harness takes the place of forwarding, policing,
-admission and the queue manager. Records carry any verdict and any
-destination mask, every destination with room in its queue is admitted, and
-the closed FIFO is held as admission holds it, so every admission outcome is
-checked. Jobs go to the express channel of each port and to the CPU
-channel, any of them as a discard, and the transmit FIFOs always have room.
-Task ``bmc`` checks the one-place property in its counting form, with every
-pop checked against the shadow, and task ``bmc_place`` also checks it against
-the stack contents. In ``bm_alloc`` the harness frees any two written cells in
-a cycle, and the one-place property is checked against the stack contents
-together with the invariants of the init sequence, the stack counts and the
-pre-allocated cells.
+The proof is bounded. The init sequence takes the first 22 cycles, so both
+``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 34 cycles
+and a fill and drain of all 16 cells 62 (section 9.5), so neither lies
+within the proved depth. Every assertion of section 9.3 holds along the
+cover traces of section 9.5, which checks those paths only. Each cycle
+beyond the depth took several times as long as the one before it.
+k-induction of ``bm_alloc`` with the invariants above did not finish one
+induction step in five minutes, and ``abc pdr`` proved 43 of its 124
+assertions and had proved no more when it was stopped after eight minutes.
+No induction or PDR run of ``bm_owner`` was made, because its release engine
+and reader states have no invariants written.
 
-The files leave out admission's counters, the register block, FRER refunds,
-edits and the data words, and ``bm_alloc`` also the reference counts, the
-release engine and the reader. Only the express channel of each port writes,
-with one record awaited per channel. The init sequence takes 22 of the
-cycles, so the tasks check 8 or 9 cycles of traffic. No depth reaches buffer
-exhaustion or a fill and drain of all 16 cells, which need about 50 cycles,
-because each further cycle took several times as long as the one before. A
-variant that wrote in every cycle and sent jobs only after every cell was
-taken did not finish 34 cycles in five minutes, and k-induction of
-``bm_alloc`` over 12 cycles with the invariants above did not finish in 15
-minutes. No property assumes a known weakness away, and the harnesses
-constrain only their own inputs.
+9.5 Scenes
+----------
+
+The cover task drives one scene through assumptions on the harness inputs
+alone. Port 0 writes four frames of 3, 3, 3 and 2 cells, each kept for
+ports 0 and 1, which takes the last free cell. The copies then alternate
+between the two ports, port 0 reads the first and third frames and port 1
+the others, and the other copies are discarded. The scenes and the steps,
+counted from 0, at which they are reached are listed in the following table.
+
+========================================================= =====
+Scene                                                     Step
+========================================================= =====
+No free cell while a multicast copy holds cells           33
+A multicast copy discarded while another copy is read     37
+Every cell taken, then every frame cell back on a stack   61
+========================================================= =====
+
+9.6 Simulation
+--------------
 
 The same properties run in simulation in the bound checker
-``arn_bm_owner_checker`` (``a_cell_one_place``, ``a_free_after_last_reference``,
-``a_reference_no_underflow`` and ``a_write_own_cell``), which follows each
-frame's chain through a shadow of the link RAM, in ``make unit-bm`` and in
-every top-level test. Its one-place assertion takes the counting form. The
-range of the unit's own reference count at a decrement is asserted by
-``a_count_set`` and ``a_count_in_range`` of the reference count checker.
+``arn_bm_owner_checker``, in ``make unit-bm`` and in every top-level test. The
+checker follows each frame's chain through a shadow of the link RAM and
+numbers frames at completion, because the head of a single copy is freed and
+can head a new frame while later cells of the old one are still read. Its
+assertions are listed in the following table.
+
+=============================== ==============================================
+Assertion                       Properties of section 9.3
+=============================== ==============================================
+``a_cell_one_place``            One place (counting form), pop of a free cell
+``a_write_own_cell``            Write to an own cell
+``a_channel_cells``             Channel cells, against ``CHANNEL_INFLIGHT``
+``a_free_after_last_reference`` Free after last reference
+``a_release_after_last_copy``   Release after last copy
+``a_dead_cells_owed``           Dead cells owed
+``a_copies_drain``              Copies drain, counting the admitted copies that have not left the reader
+``a_reference_no_underflow``    No underflow
+=============================== ==============================================
+
+The unit's own count range is asserted by ``a_count_set`` and
+``a_count_in_range`` of the reference count checker, and the FIFOs by
+``a_closed_fifo_no_overflow``, ``a_copy_fifo_no_overflow``,
+``a_op_fifo_no_overflow`` and ``a_job_fifo_no_overflow``.
 
 In simulation the unit test takes the buffer to its last cell while
 multicast copies wait. Two closed queues reserve more cells than the buffer

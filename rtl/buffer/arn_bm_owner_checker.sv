@@ -73,6 +73,8 @@ module arn_bm_owner_checker
   int          unwritten_count;
   int          channel_count;
   int          dead_count;
+  int          held_count;
+  int          copies_out;
   int          owed_deciding;
 
   logic        place_error;
@@ -82,6 +84,7 @@ module arn_bm_owner_checker
   logic        write_error;
   logic        owe_error;
   logic        channel_error;
+  logic        drain_error;
   cell_addr_t  error_cell;
   int          owed;
   int          inflight_sum;
@@ -135,6 +138,7 @@ module arn_bm_owner_checker
       frame      = frame_of[addr];
       refs[addr] = refs[addr] - 1;
       if (refs[addr] == 0) begin
+        held_count        = held_count - 1;
         frame_held[frame] = frame_held[frame] - 1;
         if (!multicast[addr]) begin
           dead[addr] = 1'b1;
@@ -181,6 +185,8 @@ module arn_bm_owner_checker
       unwritten_count = 0;
       channel_count   = 0;
       dead_count      = 0;
+      held_count      = 0;
+      copies_out      = 0;
       owed_deciding   = 0;
       owed            = 0;
       inflight_sum    = 0;
@@ -191,6 +197,7 @@ module arn_bm_owner_checker
       write_error     = 1'b0;
       owe_error       = 1'b0;
       channel_error   = 1'b0;
+      drain_error     = 1'b0;
       error_cell      = '0;
     end else begin
       int op_cells;
@@ -202,6 +209,7 @@ module arn_bm_owner_checker
       write_error   = 1'b0;
       owe_error     = 1'b0;
       channel_error = 1'b0;
+      drain_error   = 1'b0;
 
       // A discard leaves every cell of its copy. The reader decided it a
       // cycle before it reports it, so it is applied ahead of the checks.
@@ -225,6 +233,15 @@ module arn_bm_owner_checker
         error_cell    = ref_rel_req.head;
       end
       owed_deciding = owed_deciding + op_cells - (ref_rel_valid ? int'(ref_rel_req.cells) : 0);
+
+      // every copy admitted leaves once, read or discarded, and with none
+      // left no frame holds a cell
+      if (rd_ref_valid) begin
+        copies_out = copies_out - 1;
+      end
+      if ((copies_out < 0) || ((copies_out == 0) && (held_count != 0))) begin
+        drain_error = 1'b1;
+      end
 
       // cells held by the channels: pre-allocated and being written, or
       // written and counted in flight by admission
@@ -292,6 +309,8 @@ module arn_bm_owner_checker
         copies = adm_rel_release ? 0 : $countones(bm_frer_frame.admit_mask);
         shared = $countones(bm_frer_frame.admit_mask) > 1;
         frame_count = frame_count + 1;
+        copies_out  = copies_out + int'(copies);
+        held_count  = held_count + ((copies == 0) ? 0 : int'(adm_rel_req.cells));
         if (copies != 0) begin
           frame_held[frame_count]  = int'(adm_rel_req.cells);
           frame_head[frame_count]  = head;
@@ -362,6 +381,10 @@ module arn_bm_owner_checker
   a_dead_cells_owed :
   assert property (@(posedge clk) disable iff (!rst_n) !owe_error)
   else $error("%0d cells without a reference, %0d owed to the free stacks", dead_count, owed);
+
+  a_copies_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_error)
+  else $error("%0d copies out while frames hold %0d cells", copies_out, held_count);
 
   a_channel_cells :
   assert property (@(posedge clk) disable iff (!rst_n) !channel_error)

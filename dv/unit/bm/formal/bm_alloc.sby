@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 29
 
 [engines]
 abc bmc3

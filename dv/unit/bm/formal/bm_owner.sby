@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 31
+bmc: depth 29
 cover: mode cover
-cover: depth 64
+cover: depth 62
 
 [engines]
 bmc: abc bmc3

@@ -716,7 +716,8 @@ module tb_bm_owner_formal
   // A cell is on its bank's stack when it is in the live part of the cache,
   // in a stack RAM word below the word count, or in the RAM word on its way
   // back into the cache.
-  logic [4:0] on_stack [NUM_CELLS];
+  logic [4:0]        on_stack [NUM_CELLS];
+  logic [CACHE_AW:0] level_of [NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stack
     logic [CACHE_AW-1:0]      head;
@@ -732,6 +733,7 @@ module tb_bm_owner_formal
     assign words     = 2'(g_bank[b].u_free_stack.words_q);
     assign fill      = g_bank[b].u_free_stack.fill_pending_q;
     assign fill_data = g_bank[b].u_free_stack.ram_rdata;
+    assign level_of[b] = level;
 
     for (genvar e = 0; e < STACK_CACHE_DEPTH; e++) begin : g_entry
       assign cache[e] = g_bank[b].u_free_stack.cache_q[e];
@@ -836,6 +838,50 @@ module tb_bm_owner_formal
       assert (!ref_rel_valid || u_release.copy_fifo_ready);
       assert (!u_refcount.op_push || u_refcount.op_ready);
       assert (!qm_bm_job_valid || u_reader.job_push_ready[qm_bm_job.channel]);
+      // invariants of the init sequence, the stacks and the write path, as
+      // in bm_alloc, which shorten the search
+      assert (u_write.init_state_q != 2'd3);
+      assert ((written_q & ~taken_q) == '0);
+      assert ((decided_q & ~written_q) == '0);
+      if (!bm_init_done) begin
+        assert (written_q == '0);
+        assert (!write_ram_valid_s1);
+      end
+      if (write_ram_valid_s1) begin
+        assert (taken_q[write_ram_cell_s1] && !written_q[write_ram_cell_s1]);
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          assert (u_write.prealloc_q[c] != write_ram_cell_s1);
+        end
+      end
+      if (stack_init_done == '1) begin
+        assert (!u_write.alloc_ok_q || (level_of[u_write.alloc_bank_q] != '0));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stack_check
+    always_comb begin
+      if (rst_n) begin
+        if (g_bank[b].u_free_stack.sweep_busy_q) begin
+          assert (g_stack[b].level == '0);
+          assert (!g_stack[b].fill);
+          for (int w = 0; w < STACK_WORDS; w++) begin
+            if (w < int'(g_bank[b].u_free_stack.sweep_word_q)) begin
+              assert (g_stack[b].ram[w] == {BANK_AW'(2 * w + 1), BANK_AW'(2 * w)});
+            end
+          end
+        end
+        if (g_stack[b].fill) begin
+          assert (g_stack[b].fill_data == g_stack[b].ram[g_stack[b].words[0]]);
+          assert (g_stack[b].level <= (CACHE_AW + 1)'(STACK_FILL_LEVEL + 2));
+        end
+        if (stack_init_done == '1) begin
+          assert (g_stack[b].level <= (CACHE_AW + 1)'(STACK_CACHE_DEPTH));
+          assert (g_stack[b].words <= 2'(STACK_WORDS));
+          assert (32'(stack_free_count[b]) == 32'(g_stack[b].level) + 2 * 32'(g_stack[b].words)
+                                             + 2 * 32'(g_stack[b].fill));
+        end
+      end
     end
   end
 
