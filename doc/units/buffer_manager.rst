@@ -713,8 +713,8 @@ Together these place every cell in exactly one owner in every cycle. A cell
 can neither be lost, since a cell without a reference must be owed to the
 stacks, nor reach a stack twice or before its last reference leaves. The
 proof checks that a free is never early. It does not bound how late a free
-comes (section 4.4 of the known-issues list names the one-cycle lag of reader
-frees).
+comes, and the one-cycle lag of reader frees is listed in Arnhem-TSN Known
+Issues, section 4.4.
 
 9.4 Tasks and results
 ---------------------
