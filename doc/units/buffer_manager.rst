@@ -719,17 +719,18 @@ Issues, section 4.4.
 9.4 Tasks and results
 ---------------------
 
-The tasks are listed in the following table.
+The tasks are listed in the following table, with the CPU seconds of one
+run of each make target on a shared machine.
 
-========================== ================================== ============== ===== ==================================
-Task                       Checks                             Engine         Depth Make target
-========================== ================================== ============== ===== ==================================
-``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       29    ``make formal-bm.bm_owner.bmc``
-``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    ``make formal-bm.bm_owner.cover``
-``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       29    ``make formal-bm.bm_alloc.bmc``
+========================== ================================== ============== ===== ===== ==================================
+Task                       Checks                             Engine         Depth CPU s Make target
+========================== ================================== ============== ===== ===== ==================================
+``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       29    77    ``make formal-bm.bm_owner.bmc``
+``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    139   ``make formal-bm.bm_owner.cover``
+``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       29    32    ``make formal-bm.bm_alloc.bmc``
                            invariants of the init sequence,
                            the stacks and the channels
-========================== ================================== ============== ===== ==================================
+========================== ================================== ============== ===== ===== ==================================
 
 The proof is bounded. The init sequence takes the first 22 cycles, so both
 ``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 34 cycles
