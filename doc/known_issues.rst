@@ -48,10 +48,10 @@ The following features of the requirements are not built in this release.
   discard of one copy while another copy of the frame is read in 38 and a
   fill and drain of all 16 cells in 62, all beyond the proved depth, where
   the assertions hold only along the cover traces. k-induction of the
-  smaller ``bm_alloc`` task did not finish one step in five minutes and
-  ``abc pdr`` left part of its assertions open after eight, and neither was
-  tried on ``bm_owner``, whose release engine and reader have no invariants
-  written (section 4.4).
+  smaller ``bm_alloc`` task did not finish one step in five minutes, and
+  ``abc pdr`` left 85 of its 130 assertions open after twelve minutes.
+  Neither was tried on ``bm_owner``, whose release engine and reader have no
+  invariants written (section 4.4).
 * The gate compliance proof (Egress Scheduler, section 10.1) is bounded at
   29 cycles from reset (``bmc``, all traffic free) and at 33 cycles
   (``bmc_frames``, short frames), which covers only the first cycles of line

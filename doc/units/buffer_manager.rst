@@ -739,8 +739,9 @@ within the proved depth. Every assertion of section 9.3 holds along the
 cover traces of section 9.5, which checks those paths only. Each cycle
 beyond the depth took several times as long as the one before it.
 k-induction of ``bm_alloc`` with the invariants above did not finish one
-induction step in five minutes, and ``abc pdr`` proved 43 of its 124
-assertions and had proved no more when it was stopped after eight minutes.
+induction step in five minutes, also with its sums narrowed to seven bits.
+On that narrowed harness ``abc pdr`` proved 45 of its 130 assertions and no
+more in twelve minutes.
 No induction or PDR run of ``bm_owner`` was made, because its release engine
 and reader states have no invariants written.
 
