@@ -39,6 +39,10 @@ module tb_async_fifo_formal (
   logic          wr_rst_sync_n = 1'b0;
   logic          rd_rst_sync_n = 1'b0;
 
+  // pointer synchronizers take the Gray model
+  defparam u_dut.u_wr_ptr_sync.GRAY = 1'b1;
+  defparam u_dut.u_rd_ptr_sync.GRAY = 1'b1;
+
   arn_async_fifo #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH)

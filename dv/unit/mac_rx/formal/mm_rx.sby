@@ -7,13 +7,12 @@ cover
 bmc: mode bmc
 bmc: depth 12
 prove: mode prove
-prove: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
 bmc: smtbmc yices
-prove: smtbmc yices
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -24,6 +23,6 @@ async2sync
 [files]
 ../../../../rtl/pkg/arn_pkg.sv
 ../../../../rtl/mac/arn_mm_rx_pkg.sv
-../../../../rtl/mac/arn_crc32_64.sv
+../../mac_tx/formal/arn_crc32_64.sv
 ../../../../rtl/mac/arn_mm_rx_reasm.sv
 tb_mm_rx_formal.sv

@@ -9,7 +9,8 @@
 // more apart than the slices between them. The only exception is a start in
 // the word after a start, which leaves one slice of one byte coded RX_CODING
 // in the cycle of the next header. Check values and data are free, so every
-// outcome of every check is reachable.
+// outcome of every check is reachable, and the CRC is held at its start value
+// (arn_crc32_64.sv of the transmit proof) to keep the proof small.
 module tb_mm_rx_formal
   import arn_pkg::*;
   import arn_mm_rx_pkg::*;
@@ -53,34 +54,36 @@ module tb_mm_rx_formal
   // ---------------------------------------------------------------------------
   // Decode contract
   // ---------------------------------------------------------------------------
-  logic       pending_q = 1'b0;
-  logic [3:0] cycles_q  = '0;
-  logic [3:0] slices_q  = '0;
-  logic [3:0] slices_now;
-  logic       taken_head;
-
-  assign slices_now = slices_q + 4'(slice.valid);
+  // The header word of every mPacket carries no slice, so between two headers
+  // there is a cycle without one. The contract is kept as flags rather than
+  // counts of cycles and slices, so it holds for mPackets of any length.
+  logic pending_q   = 1'b0;
+  logic head_seen_q = 1'b0;
+  logic head_last_q = 1'b0;
+  logic free_q      = 1'b0;
+  logic taken_head;
 
   assign taken_head = head.valid &&
                       (((head.kind == MPACKET_START) && head.accept) || (head.kind == MPACKET_CONT));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= 1'b0;
-    end else if (taken_head) begin
-      pending_q <= 1'b1;
-    end else if (slice.valid && slice.last) begin
-      pending_q <= 1'b0;
-    end
-    if (head.valid) begin
-      cycles_q <= 4'd1;
-      slices_q <= '0;
+      pending_q   <= 1'b0;
+      head_seen_q <= 1'b0;
+      head_last_q <= 1'b0;
+      free_q      <= 1'b0;
     end else begin
-      if (cycles_q != 4'd15 && cycles_q != '0) begin
-        cycles_q <= cycles_q + 1'b1;
+      if (taken_head) begin
+        pending_q <= 1'b1;
+      end else if (slice.valid && slice.last) begin
+        pending_q <= 1'b0;
       end
-      if (slice.valid && slices_q != 4'd14) begin
-        slices_q <= slices_q + 1'b1;
+      head_last_q <= head.valid;
+      if (head.valid) begin
+        head_seen_q <= 1'b1;
+        free_q      <= 1'b0;
+      end else if (!slice.valid) begin
+        free_q <= 1'b1;
       end
     end
   end
@@ -98,10 +101,10 @@ module tb_mm_rx_formal
     end
     if (head.valid) begin
       assume (!pending_q || (slice.valid && slice.last));
-      if (slices_q != 4'd14 && cycles_q != '0) begin
-        assume ((cycles_q >= slices_now + 4'd1) ||
-                ((cycles_q == 4'd1) && slice.valid && (slice.error == RX_CODING) &&
-                 (slice.bytes == 4'd1)));
+      // a start in the word after a start leaves one coding byte
+      if (head_seen_q) begin
+        assume (free_q || !slice.valid ||
+                (head_last_q && (slice.error == RX_CODING) && (slice.bytes == 4'd1)));
       end
       assume ((head.kind == MPACKET_START) || (head.kind == MPACKET_CONT) ||
               (head.kind == MPACKET_UNKNOWN));
