@@ -276,16 +276,18 @@ tasks, which ``make formal`` and CI run.
        fragment ended with the wrong check, or a cut express frame
      - ``make formal-mac_tx.mm_tx.bmc`` and
        ``make formal-mac_tx.mm_tx.cover``
-   * - MAC merge receive reassembly (Port MAC, section 6)
+   * - MAC merge receive reassembly (Port MAC, section 6.1)
      - A continuation appended to no open frame or with the wrong counts, a
        frame opened over an open one, an overflowing output queue
-     - ``make formal-mac_rx.mm_rx.bmc`` and ``make formal-mac_rx.mm_rx.cover``
-   * - Clock-crossing FIFO reset handshake
+     - ``make formal-mac_rx.mm_rx.prove`` (unbounded),
+       ``make formal-mac_rx.mm_rx.bmc`` and ``make formal-mac_rx.mm_rx.cover``
+   * - Clock-crossing FIFO reset handshake (Common Wrappers, section 5.5)
      - A word read twice, read before it was written since the last joint
-       reset, or overwritten before it is read, under free clocks and resets
-     - ``make formal-async_fifo.async_fifo.prove_depth_2`` (two words, fails,
-       known-issues list). The four-word proof ``prove_pdr`` and the cover
-       ``cover`` run only by their own targets
+       reset, or overwritten before it is read, and a room or level above
+       the true one, under free clocks and resets
+     - ``make formal-async_fifo.async_fifo.prove_depth_2``,
+       ``prove_pdr`` and ``cover``, each by its own target and none in
+       ``make formal`` (known-issues list)
 
 1.4 Protocol model counterexamples
 ----------------------------------

@@ -22,12 +22,6 @@ listed in the following table.
        loss is on the egress side, and its cause is not located (suspects
        are ``FRAME_PORT_LIMIT`` at twelve ports, ties to the lower channel
        in the reader's ranking, and the scheduler's selection lead).
-   * - ``formal-async_fifo.async_fifo.prove_depth_2``
-     - The FIFO proof at a depth of two words finds the read side showing a
-       level of three words while two are held, one edge after the write
-       side enters its reset and before the read side does. The same
-       assertion holds at four words. Whether the fault is in the FIFO at
-       this depth or in the harness is not located.
    * - ``top-large-port_overload``
      - Every missing copy is a counted receive loss, and nothing is refused
        at admission, so the shortfall is on the write side. Ports below 98%
@@ -76,20 +70,15 @@ The following features of the requirements are not built in this release.
   the express cover (``sched.sched_gate.cover_express``) had not reached its
   scene by step 42 when it was stopped after 7 minutes. CI therefore shows
   neither scene reachable.
-* The k-induction task of the receive fragment order proof
-  (``mac_rx.mm_rx.prove``) does not finish in 10 minutes, so only its
-  bounded task runs, to a depth of 12 cycles. ``abc pdr`` on the same
-  harness proved 8 of its 10 assertions within 20 s and left the other two
-  open after 5 minutes, so it did not replace the task. Smaller sizes were
-  not tried.
-* The PDR proof of the clock-crossing FIFO at four words
-  (``async_fifo.async_fifo.prove_pdr``) takes about 15 CPU minutes, so it is
-  left out of ``make formal`` and runs only by its own target with
-  ``FORMAL_TIMEOUT=1200``. CI runs the same proof at two words
-  (``prove_depth_2``), which leaves out pointers of more than one address
-  bit, and that task fails (section 1). The FIFO's cover
-  (``async_fifo.async_fifo.cover``) had not reached its scene by step 62
-  after 9 minutes, so it is left out of ``make formal`` as well.
+* The proofs of the clock-crossing FIFO are left out of ``make formal``.
+  At two words (``async_fifo.async_fifo.prove_depth_2``) the proof gives no
+  answer within the 10-minute limit. One run had proved 6 of its 7
+  assertions when the limit stopped it, and a second run without the limit
+  had proved 6 of 7 after 29 minutes.
+  At four words (``async_fifo.async_fifo.prove_pdr``) it takes about 15 CPU
+  minutes. The cover (``async_fifo.async_fifo.cover``) had not reached its
+  scene by step 62 after 9 minutes. Each runs by its own target with a
+  larger ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).
 * The gate-level run of a top-level test on the netlist of the small build.
   The small switch was not synthesized in one piece (Arnhem-TSN Synthesis
   and Timing, section 6), so ``make netlist-test`` runs only the

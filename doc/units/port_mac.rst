@@ -1143,12 +1143,33 @@ and stops after 10 minutes, which fails it.
 
 The receive harness (``dv/unit/mac_rx/formal``, ``mm_rx.sby``) runs the
 reassembly and leaves headers, slices and check values free within the
-decode's timing. It asserts that a continuation is appended only to an open
-frame with the expected fragment and frame counts, that no frame is opened
-over an open one, and that the output queue never overflows. The bounded
-check passed to a depth of 12 cycles and both cover points were reached. The
-unbounded proof (task ``prove``) gave no answer within 10 minutes and is not
-run (known-issues list).
+decode's timing. The decode starts every mPacket with a header word that
+carries no slice, so the harness allows a header only after a cycle without
+a slice since the last header. It keeps this rule as two flags, which hold
+for mPackets of any length. The CRC is held at its start value, as in the
+transmit harness, and the check values stay free, so every outcome of every
+check remains reachable. The harness asserts that a continuation is appended
+only to an open frame with the expected fragment and frame counts, that no
+frame is opened over an open one, that the output queue never overflows,
+and that the reassembly's frame and fragment counts and queue pointers
+agree with a shadow model.
+
+An earlier form of the harness counted cycles and slices since the last
+header, up to 15 and 14, and dropped the rule once the counts stopped. The
+unbounded proof then found an overflow of the output queue after an
+mPacket of 15 slices followed at once by a header, which the decode cannot
+produce. The tasks are listed in the following table, with the CPU time of
+one run of each make target on a machine shared with other jobs.
+
+================================== ====== =========== ==================================
+Make target                        Depth  Engine      Result
+================================== ====== =========== ==================================
+``make formal-mac_rx.mm_rx.prove`` none   abc pdr     PASS, all 10 assertions, 1.6 CPU s
+``make formal-mac_rx.mm_rx.bmc``   12     smtbmc      PASS, 1.2 CPU s
+                                          yices
+``make formal-mac_rx.mm_rx.cover`` 16     smtbmc      PASS, both points reached, in steps
+                                          yices       5 and 10, 1.2 CPU s
+================================== ====== =========== ==================================
 
 The transmit harness (``dv/unit/mac_tx/formal``, ``mm_tx.sby``) runs
 ``arn_mac_tx`` with its preemptable queue and line register. Frames arrive

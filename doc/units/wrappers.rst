@@ -340,15 +340,37 @@ once, only after it was written since the last joint reset, and never
 overwritten before it is read. It also shows that the room and level seen by
 each side never exceed the true room and level. The proof is unbounded and
 assumes that each reset lasts at least four edges of both clocks. With resets
-of one edge it finds counterexamples. The proof at ``DEPTH`` 4 (``make
-formal-async_fifo.async_fifo.prove_pdr FORMAL_TIMEOUT=1200``) takes about 15
-CPU minutes and is left out of ``make formal``. That target runs the same
-proof at ``DEPTH`` 2 (``prove_depth_2``), which leaves out pointers of more
-than one address bit and the wrap of a larger FIFO. At ``DEPTH`` 2 the proof
-fails: one edge after the write side enters its reset, and before the read
-side does, the read side shows a level of three words while two are held.
-The cover of the proof, which reads a word after a joint reset, takes more
-than 9 minutes and is also left out of ``make formal``.
+of one edge it finds counterexamples.
+
+The proof replaces ``arn_sync`` by a model in which a value that changed
+since the last edge is captured as its old or its new value. Handshake bits
+choose bit by bit. The two pointer synchronizers, which the harness marks
+with the model parameter ``GRAY``, take the old or the new pointer as a
+whole, because a two-flop synchronizer can only catch the last one-bit step
+of a Gray pointer in its capture window. The model once chose by width and
+took the two-bit pointer of ``DEPTH`` 2 for two handshake bits. A write side
+that wrote two words between two read edges (Gray 00, 01, 11) could then
+deliver Gray 10 to the read side, a pointer that was never sent, and the
+read side showed a level of three words while two were held. The reset of
+the write side that fell in the same trace played no part, and the FIFO and
+the property were correct.
+
+The proof tasks are given in the following table. None of them is run by
+``make formal``, for the reasons of the known-issues list.
+
+====================================================== ====== ========================================
+Make target                                            Words  Result
+====================================================== ====== ========================================
+``make formal-async_fifo.async_fifo.prove_pdr``        4      PASS, about 15 CPU minutes
+``make formal-async_fifo.async_fifo.prove_depth_2``    2      no answer after 10 minutes, 5 of 7
+                                                              assertions proved after 20 minutes
+``make formal-async_fifo.async_fifo.cover``            4      scene not reached by step 62 after
+                                                              9 minutes
+====================================================== ====== ========================================
+
+The task at ``DEPTH`` 2 leaves out pointers of more than one address bit and
+the wrap of a larger FIFO. A run needs ``FORMAL_TIMEOUT`` set above the
+default of 600 s.
 
 6 arn_flop_array
 ================

@@ -73,6 +73,8 @@ bind arn_mac_tx arn_mm_tx_checker u_mm_checker (
   .end_mcrc         (end_mcrc),
   .pm_abandon       (pm_abandon),
   .pm_final         (pm_final),
+  .pm_start         (pm_start),
+  .preempt_active   (verify_tx_preempt_active),
   .queue_head_start (queue_head_word.start),
   .hold_tx_hold     (hold_tx_hold),
   .cut              (cut)

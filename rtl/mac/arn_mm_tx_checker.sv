@@ -11,6 +11,8 @@ module arn_mm_tx_checker (
   input logic        end_mcrc,
   input logic        pm_abandon,
   input logic        pm_final,
+  input logic        pm_start,
+  input logic        preempt_active,
   input logic        queue_head_start,
   input logic        hold_tx_hold,
   input logic        cut
@@ -128,6 +130,16 @@ module arn_mm_tx_checker (
   assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
     preamble && is_start |-> !open_q)
   else $error("SMD-S while a preemptable frame is open");
+
+  a_pmac_start_not_open :
+  assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+    preamble && pm_start |-> !open_q)
+  else $error("preemptable frame started while another is open");
+
+  a_pmac_start_smds :
+  assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
+    preamble && pm_start && preempt_active |-> is_start)
+  else $error("preemptable frame started without SMD-S while preemption is active");
 
   a_start_count :
   assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)

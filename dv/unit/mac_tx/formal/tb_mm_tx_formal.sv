@@ -320,11 +320,60 @@ module tb_mm_tx_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // Two preemptable frames are sent whole in two or more fragments each.
+  logic [1:0] fragmented_done_q;
+  logic       fragmented_end;
+
+  always_comb begin
+    fragmented_end = 1'b0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if ((xgmii_txc[lane] && (xgmii_txd[8*lane +: 8] == CHAR_TERMINATE)) &&
+          (monitor_q.state == LINE_DATA) && (monitor_q.packet == PACKET_CONTINUE) &&
+          monitor_q.open) begin
+        fragmented_end = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge xgmii_clk) begin
+    if (!rst_n) begin
+      fragmented_done_q <= '0;
+    end else if (fragmented_end && !monitor_next.open && (fragmented_done_q != 2'd3)) begin
+      fragmented_done_q <= fragmented_done_q + 1'b1;
+    end
+  end
+
   // A fragment ends with the mCRC, so the cut path is reached.
 `ifdef ARN_FORMAL_COVER
   always_ff @(posedge xgmii_clk) begin
     if (rst_n) begin
       cover (lane_fragment_end != '0);
+    end
+  end
+`endif
+
+`ifdef ARN_FORMAL_COVER_TWO
+  localparam logic       HOLD_STATE  = 1'b1;                  // TX_DATA
+  localparam logic [1:0] HOLD_SOURCE = 2'd1;                  // SRC_PMAC
+
+  // The cover sends preemptable frames of 124 bytes back to back, the
+  // shortest that can be cut at ADD_FRAG_SIZE 0. Hold is high exactly while
+  // a preemptable fragment is sent, so every frame is cut at its first
+  // permitted point and resumes at once.
+  always_comb begin
+    assume (!free_offer[EXPRESS]);
+    assume (free_offer[PMAC]);
+    assume (free_len[PMAC] == frame_len_t'(2 * LEN_MIN + 4));
+    assume (free_add_frag_size == '0);
+    assume (free_hold == ((u_mac_tx.state_q == HOLD_STATE) && (u_mac_tx.source_q == HOLD_SOURCE)));
+  end
+
+  always_ff @(posedge xgmii_clk) begin
+    if (rst_n) begin
+      cover (fragmented_done_q == 2'd2);
     end
   end
 `endif
