@@ -274,8 +274,9 @@ tasks, which ``make formal`` and CI run.
        frame or fragment count, a preemptable frame started while another
        is suspended, anything but express frames between two fragments, a
        fragment ended with the wrong check, or a cut express frame
-     - ``make formal-mac_tx.mm_tx.bmc`` and
-       ``make formal-mac_tx.mm_tx.cover``
+     - ``make formal-mac_tx.mm_tx.bmc`` (18 cycles, short of the two
+       fragmented frames that ``make formal-mac_tx.mm_tx.cover_two`` reaches
+       in 47) and ``make formal-mac_tx.mm_tx.cover``
    * - MAC merge receive reassembly (Port MAC, section 6.1)
      - A continuation appended to no open frame or with the wrong counts, a
        frame opened over an open one, an overflowing output queue

@@ -58,11 +58,17 @@ The following features of the requirements are not built in this release.
   with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at 1/16 ns, written in
   that cover task alone.
 * The transmit fragment order proof (Port MAC, section 6.1) is bounded at
-  18 cycles, which covers the first fragment of a frame and not the two
-  whole fragmented frames (about 50 cycles) that it should, and no
-  k-induction was tried. Its CRC is replaced by a constant,
-  and resets, verify and respond mPackets, a cleared ``TX_ENABLE`` and
-  changes of preemption are left out. Its cover reaches one cut only.
+  18 cycles. Its cover ``mac_tx.mm_tx.cover_two`` shows that two whole
+  fragmented frames take 47 cycles, so the bound does not cover them, and
+  no unbounded proof has finished. ``abc pdr`` on the same harness had
+  proved none of its assertions when it was stopped after about 5 minutes,
+  also with the data registers started at zero, and no k-induction with
+  strengthening invariants was written. ``abc bmc3`` with the frames of the
+  cover fixed and hold free reached step 28 after 471 s on the shared
+  machine, so a bounded run to 47 cycles does not fit the five-minute
+  limit. The CRC is replaced
+  by a constant, and resets, verify and respond mPackets, a cleared
+  ``TX_ENABLE`` and changes of preemption are left out.
 * The covers of the gate proof are left out of ``make formal``. After the
   latency terms of the harness were derived from its paths, the hold cover
   (``sched.sched_gate.cover_hold``) reached its scene in step 63 after
@@ -70,12 +76,10 @@ The following features of the requirements are not built in this release.
   the express cover (``sched.sched_gate.cover_express``) had not reached its
   scene by step 42 when it was stopped after 7 minutes. CI therefore shows
   neither scene reachable.
-* The proofs of the clock-crossing FIFO are left out of ``make formal``.
-  At two words (``async_fifo.async_fifo.prove_depth_2``) the proof gives no
-  answer within the 10-minute limit. One run had proved 6 of its 7
-  assertions when the limit stopped it, and a second run without the limit
-  had proved 6 of 7 after 29 minutes.
-  At four words (``async_fifo.async_fifo.prove_pdr``) it takes about 15 CPU
+* The proofs of the clock-crossing FIFO are left out of ``make formal``,
+  because each takes longer than five minutes. At two words
+  (``async_fifo.async_fifo.prove_depth_2``) the proof passes in 422 CPU s.
+  At four words (``async_fifo.async_fifo.prove_pdr``) it took about 15 CPU
   minutes. The cover (``async_fifo.async_fifo.cover``) had not reached its
   scene by step 62 after 9 minutes. Each runs by its own target with a
   larger ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).

@@ -1195,24 +1195,33 @@ XGMII lane by lane, in both start lanes, and asserts the following.
 * An express frame holds its whole frame and ends with the FCS.
 * No error character, unknown delimiter or other control character appears.
 
-The tasks are listed in the following table, with the results of one run
+The tasks are listed in the following table, with the CPU time of one run
 of each make target on a machine shared with other jobs.
 
-=================================== ====== =========== ==================================
-Make target                         Depth  Engine      Result
-=================================== ====== =========== ==================================
-``make formal-mac_tx.mm_tx.bmc``    18     abc bmc3    PASS, 180 s wall clock
-``make formal-mac_tx.mm_tx.cover``  20     smtbmc      PASS, reached in step 14,
-                                           yices       164 s wall clock
-=================================== ====== =========== ==================================
+====================================== ====== =========== =================================
+Make target                            Depth  Engine      Result
+====================================== ====== =========== =================================
+``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 56 CPU s
+``make formal-mac_tx.mm_tx.cover``     20     smtbmc      PASS, reached in step 14,
+                                              yices       49 CPU s
+``make formal-mac_tx.mm_tx.cover_two`` 48     smtbmc      PASS, reached in step 47,
+                                              yices       CPU_TWO CPU s
+====================================== ====== =========== =================================
 
-Both tasks use the short frames, express frames of 60 to 64 bytes and
-preemptable frames of 60 to 128 bytes, so that a frame of 128 bytes may be
-cut once with ADD_FRAG_SIZE 0. The first mPacket reaches XGMII about 5
-cycles after reset and a frame of 128 bytes takes about 20 cycles, so
-depth 18 covers the first fragment of a frame and the mPackets around it,
-and not two whole fragmented frames, which take about 50 cycles. The cover
-task shows that a fragment is cut and ended with the mCRC within its depth.
+The bounded task and the first cover use the short frames, express frames
+of 60 to 64 bytes and preemptable frames of 60 to 128 bytes, so that a frame
+of 124 to 128 bytes may be cut once with ADD_FRAG_SIZE 0. The first cover
+shows that a fragment is cut and ended with the mCRC within its depth. The
+second cover (``cover_two``) sends preemptable frames of 124 bytes back to
+back with hold high exactly while a preemptable fragment is sent, and counts
+preemptable frames that end in a continuation. Two such frames are complete
+on XGMII in step 47, so a bound that covers two whole fragmented frames is
+47 cycles. The bounded task stops at 18 cycles, which covers the first
+fragment of a frame and the mPackets around it, because its run time grows
+steeply with depth. It therefore does not meet the bound of 47 cycles, and
+no k-induction or PDR proof of the transmit harness has finished (known-issues
+list). The second cover checks reachability only from step 44 on
+(``skip 44``), to keep its run time short.
 
 The CRC values themselves, the cut rule of section 3.5.4, port and joint
 resets, a cleared ``TX_ENABLE``, changes of preemption and verify and

@@ -352,25 +352,29 @@ took the two-bit pointer of ``DEPTH`` 2 for two handshake bits. A write side
 that wrote two words between two read edges (Gray 00, 01, 11) could then
 deliver Gray 10 to the read side, a pointer that was never sent, and the
 read side showed a level of three words while two were held. The reset of
-the write side that fell in the same trace played no part, and the FIFO and
-the property were correct.
+the write side that fell in the first such trace played no part. The old
+model shows the same level with both resets kept released after the first,
+and the FIFO and the property were correct.
 
-The proof tasks are given in the following table. None of them is run by
-``make formal``, for the reasons of the known-issues list.
+The proof tasks are given in the following table, with the CPU time of one
+run of each make target. None of them is run by ``make formal``, because
+each takes longer than the five minutes allowed to a task there
+(known-issues list). A run needs ``FORMAL_TIMEOUT`` set above its default
+of 600 s.
 
-====================================================== ====== ========================================
+====================================================== ====== ==============================================
 Make target                                            Words  Result
-====================================================== ====== ========================================
-``make formal-async_fifo.async_fifo.prove_pdr``        4      PASS, about 15 CPU minutes
-``make formal-async_fifo.async_fifo.prove_depth_2``    2      no answer after 10 minutes, 5 of 7
-                                                              assertions proved after 20 minutes
-``make formal-async_fifo.async_fifo.cover``            4      scene not reached by step 62 after
-                                                              9 minutes
-====================================================== ====== ========================================
+====================================================== ====== ==============================================
+``make formal-async_fifo.async_fifo.prove_depth_2``    2      PASS, all 7 assertions, 422 CPU s (30 minutes
+                                                              on a machine shared with other jobs)
+``make formal-async_fifo.async_fifo.prove_pdr``        4      PASS, about 15 CPU minutes, an earlier run
+                                                              not repeated (its model chose the same way
+                                                              at this depth)
+``make formal-async_fifo.async_fifo.cover``            4      scene not reached by step 62 after 9 minutes
+====================================================== ====== ==============================================
 
 The task at ``DEPTH`` 2 leaves out pointers of more than one address bit and
-the wrap of a larger FIFO. A run needs ``FORMAL_TIMEOUT`` set above the
-default of 600 s.
+the wrap of a larger FIFO.
 
 6 arn_flop_array
 ================
