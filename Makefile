@@ -218,7 +218,7 @@ coverage-report:
 # that runs past FORMAL_TIMEOUT fails. An undecided or failed task fails.
 # FORMAL_SKIP lists tasks that are not run, each with its reason in the
 # known-issues list.
-FORMAL_SKIP    := async_fifo.async_fifo.prove_depth_2 async_fifo.async_fifo.prove_pdr async_fifo.async_fifo.cover \
+FORMAL_SKIP    := async_fifo.async_fifo.prove_pdr async_fifo.async_fifo.cover \
                   sched.sched_gate.cover_hold sched.sched_gate.cover_express
 FORMAL_TIMEOUT ?= 600
 FORMAL_FILES   := $(sort $(wildcard dv/unit/*/formal/*.sby))

@@ -1226,7 +1226,12 @@ list). The second cover checks reachability only from step 44 on
 The CRC values themselves, the cut rule of section 3.5.4, port and joint
 resets, a cleared ``TX_ENABLE``, changes of preemption and verify and
 respond mPackets are outside this proof. They are checked by
-``make unit-mac_tx`` (section 6). The same order properties are asserted in
+``make unit-mac_tx`` (section 6). The order properties are also asserted in
 every simulation by ``arn_mm_tx_checker``, which is bound into every
-``arn_mac_tx``.
+``arn_mac_tx``. It judges the mPackets where the sequencer hands them to the
+line register, from their delimiters, ends and check kinds, and adds that a
+preemptable frame starts only while no frame is open, with SMD-S while
+preemption is active. The checks on characters and on bytes after the last
+byte of a frame are made only by the proof, because a reset in simulation
+legally ends an mPacket with an error character.
 

@@ -325,8 +325,9 @@ write side can accept words for up to ``c + 1`` write edges after
 The checker ``arn_async_fifo_checker`` is bound into every instance. It
 checks, from the true pointers of both sides, that no write is accepted into
 a full FIFO, that no read is taken from an empty one, that the FIFO never
-holds more than ``DEPTH`` words, and that each Gray pointer changes by at most
-one bit per edge outside reset. It also checks that a side clears nonzero
+holds more than ``DEPTH`` words, that the room and level seen by each side
+outside its reset never exceed the true room and level, and that each Gray
+pointer changes by at most one bit per edge outside reset. It also checks that a side clears nonzero
 pointers only while the other side is held, that each side has seen the
 other held before it leaves, that the read side holds within three edges of
 the write request, and that a shown word stays stable until it is taken.

@@ -87,6 +87,11 @@ module arn_async_fifo_checker #(
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
     wr_free <= FULL && wr_ready == (wr_free != '0));
 
+  a_wr_free_true :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+    !wr_in_reset |-> ({1'b0, wr_free} + {1'b0, used}) <= {1'b0, FULL})
+  else $error("write side sees more room than is free");
+
   a_wr_no_ready_in_reset :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
     wr_in_reset |-> !wr_ready);
@@ -121,6 +126,11 @@ module arn_async_fifo_checker #(
   a_rd_level_bound :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
     rd_level <= FULL && rd_valid == (rd_level != '0));
+
+  a_rd_level_true :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    !rd_in_reset |-> rd_level <= used)
+  else $error("read side sees more words than are held");
 
   a_rd_no_valid_in_reset :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)

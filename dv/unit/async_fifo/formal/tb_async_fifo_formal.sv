@@ -5,7 +5,9 @@
 // Both clocks, both resets and both handshakes are free, so the solver tries
 // every interleaving. A shadow count of writes and reads per slot shows that a
 // word is read only once, only after it was written since the last joint
-// reset, and is never overwritten before it is read.
+// reset, and is never overwritten before it is read. The counts are kept
+// modulo 2, because the first write into an unread slot or read of a slot
+// without a new word already breaks their parity.
 module tb_async_fifo_formal (
   input logic wr_clk,
   input logic rd_clk,
@@ -133,10 +135,10 @@ module tb_async_fifo_formal (
   end
 
   // ---------------------------------------------------------------------------
-  // Shadow counts per slot
+  // Shadow counts per slot, modulo 2
   // ---------------------------------------------------------------------------
-  logic [1:0] write_count [DEPTH] = '{default: '0};
-  logic [1:0] read_count  [DEPTH] = '{default: '0};
+  logic       write_count [DEPTH] = '{default: '0};
+  logic       read_count  [DEPTH] = '{default: '0};
 
   always @(posedge wr_clk) begin
     if (u_dut.wr_clear_q) begin
@@ -178,7 +180,7 @@ module tb_async_fifo_formal (
 
   always @(posedge rd_clk) begin
     if (pop) begin
-      assert (write_count[rd_slot] == read_count[rd_slot] + 2'd1);
+      assert (write_count[rd_slot] == read_count[rd_slot] + 1'b1);
       assert (used != '0);
     end
     // the level seen by the read side never exceeds the words held
@@ -191,7 +193,7 @@ module tb_async_fifo_formal (
   // Reachability
   // ---------------------------------------------------------------------------
   always @(posedge rd_clk) begin
-    cover (pop && read_count[rd_slot] == 2'd1 && !rd_in_reset);
+    cover (pop && read_count[rd_slot] == 1'b1 && !rd_in_reset);
   end
 
 endmodule
