@@ -286,9 +286,9 @@ tasks, which ``make formal`` and CI run.
      - A word read twice, read before it was written since the last joint
        reset, or overwritten before it is read, and a room or level above
        the true one, under free clocks and resets
-     - ``make formal-async_fifo.async_fifo.prove_depth_2``,
-       ``prove_pdr`` and ``cover``, each by its own target and none in
-       ``make formal`` (known-issues list)
+     - ``make formal-async_fifo.async_fifo.prove_depth_2`` (two words).
+       The four-word proof ``prove_pdr`` and the cover ``cover`` run only
+       by their own targets (known-issues list)
 
 1.4 Protocol model counterexamples
 ----------------------------------

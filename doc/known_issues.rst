@@ -66,9 +66,8 @@ The following features of the requirements are not built in this release.
   strengthening invariants was written. ``abc bmc3`` with the frames of the
   cover fixed and hold free reached step 28 after 471 s on the shared
   machine, so a bounded run to 47 cycles does not fit the five-minute
-  limit. The CRC is replaced
-  by a constant, and resets, verify and respond mPackets, a cleared
-  ``TX_ENABLE`` and changes of preemption are left out.
+  limit. The CRC is replaced by a constant, and resets, verify and respond
+  mPackets, a cleared ``TX_ENABLE`` and changes of preemption are left out.
 * The covers of the gate proof are left out of ``make formal``. After the
   latency terms of the harness were derived from its paths, the hold cover
   (``sched.sched_gate.cover_hold``) reached its scene in step 63 after
@@ -76,13 +75,16 @@ The following features of the requirements are not built in this release.
   the express cover (``sched.sched_gate.cover_express``) had not reached its
   scene by step 42 when it was stopped after 7 minutes. CI therefore shows
   neither scene reachable.
-* The proofs of the clock-crossing FIFO are left out of ``make formal``,
-  because each takes longer than five minutes. At two words
-  (``async_fifo.async_fifo.prove_depth_2``) the proof passes in 422 CPU s.
-  At four words (``async_fifo.async_fifo.prove_pdr``) it took about 15 CPU
-  minutes. The cover (``async_fifo.async_fifo.cover``) had not reached its
-  scene by step 62 after 9 minutes. Each runs by its own target with a
-  larger ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).
+* The proof of the clock-crossing FIFO runs in ``make formal`` at two words
+  only (``async_fifo.async_fifo.prove_depth_2``). At four words
+  (``async_fifo.async_fifo.prove_pdr``) it had proved 1 of its 7
+  assertions after about 14 CPU minutes, when a 30-minute limit stopped it,
+  against the five minutes allowed to a task. An earlier run with the
+  shadow counts kept modulo 4 passed in about 15 CPU minutes. The cover
+  (``async_fifo.async_fifo.cover``) had not reached its scene by step 62
+  after 9 minutes, nor at two words by step 62 after 18 minutes on a
+  machine shared with other jobs. Both run only by their own targets with a larger
+  ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).
 * The gate-level run of a top-level test on the netlist of the small build.
   The small switch was not synthesized in one piece (Arnhem-TSN Synthesis
   and Timing, section 6), so ``make netlist-test`` runs only the
@@ -285,6 +287,13 @@ not fixed.
   one address on one edge return the old word, which the macro's Liberty
   file does not state. It adds a hold register as wide as the RAM, and its
   read-valid flag has no reset.
+
+* ``arn_mm_tx_checker`` judges the transmitted mPackets where the sequencer
+  hands them to the line register, not at the XGMII pins, so a fault in
+  ``arn_mac_tx_line`` that reorders or damages a delimiter is caught in
+  simulation only by the testbenches that decode the pins. The checks of the
+  transmit proof on characters and on bytes after the last byte of a frame
+  have no simulation counterpart.
 
 4.3 Forwarding, stream identification and policing
 --------------------------------------------------

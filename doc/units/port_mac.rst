@@ -1151,8 +1151,8 @@ transmit harness, and the check values stay free, so every outcome of every
 check remains reachable. The harness asserts that a continuation is appended
 only to an open frame with the expected fragment and frame counts, that no
 frame is opened over an open one, that the output queue never overflows,
-and that the reassembly's frame and fragment counts and queue pointers
-agree with a shadow model.
+and that the reassembly's open flag and counts agree with a shadow model
+and its queue pointers with its queue count.
 
 An earlier form of the harness counted cycles and slices since the last
 header, up to 15 and 14, and dropped the rule once the counts stopped. The
@@ -1201,11 +1201,11 @@ of each make target on a machine shared with other jobs.
 ====================================== ====== =========== =================================
 Make target                            Depth  Engine      Result
 ====================================== ====== =========== =================================
-``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 56 CPU s
+``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 78 CPU s
 ``make formal-mac_tx.mm_tx.cover``     20     smtbmc      PASS, reached in step 14,
-                                              yices       49 CPU s
+                                              yices       62 CPU s
 ``make formal-mac_tx.mm_tx.cover_two`` 48     smtbmc      PASS, reached in step 47,
-                                              yices       CPU_TWO CPU s
+                                              yices       78 CPU s
 ====================================== ====== =========== =================================
 
 The bounded task and the first cover use the short frames, express frames

@@ -334,14 +334,16 @@ the write request, and that a shown word stays stable until it is taken.
 ``arn_fifo_checker`` checks the level, flag and stability rules of
 ``arn_fifo``.
 
-The reset handshake is also checked by SymbiYosys at ``DEPTH`` 4 with free
-clocks, in which every synchronizer may take one edge longer at random. A
-shadow count of writes and reads per slot shows that a word is read at most
-once, only after it was written since the last joint reset, and never
-overwritten before it is read. It also shows that the room and level seen by
-each side never exceed the true room and level. The proof is unbounded and
-assumes that each reset lasts at least four edges of both clocks. With resets
-of one edge it finds counterexamples.
+The reset handshake is also checked by SymbiYosys with free clocks, in which
+every synchronizer may take one edge longer at random. A shadow count of
+writes and reads per slot shows that a word is read at most once, only after
+it was written since the last joint reset, and never overwritten before it
+is read. The counts are kept modulo 2, because the first write into an
+unread slot or read of a slot without a new word already breaks their
+parity. The proof also shows that the room and level seen by each side never
+exceed the true room and level. It is unbounded and assumes that each reset
+lasts at least four edges of both clocks. With resets of one edge it finds
+counterexamples.
 
 The proof replaces ``arn_sync`` by a model in which a value that changed
 since the last edge is captured as its old or its new value. Handshake bits
@@ -358,24 +360,24 @@ model shows the same level with both resets kept released after the first,
 and the FIFO and the property were correct.
 
 The proof tasks are given in the following table, with the CPU time of one
-run of each make target. None of them is run by ``make formal``, because
-each takes longer than the five minutes allowed to a task there
-(known-issues list). A run needs ``FORMAL_TIMEOUT`` set above its default
-of 600 s.
+run of each make target on a machine shared with other jobs. ``make formal``
+runs the proof at ``DEPTH`` 2, which leaves out pointers of more than one
+address bit and the wrap of a larger FIFO. The other two tasks take longer
+than the five minutes allowed to a task there and run only by their own
+targets, with ``FORMAL_TIMEOUT`` set above its default of 600 s.
 
 ====================================================== ====== ==============================================
 Make target                                            Words  Result
 ====================================================== ====== ==============================================
-``make formal-async_fifo.async_fifo.prove_depth_2``    2      PASS, all 7 assertions, 422 CPU s (30 minutes
-                                                              on a machine shared with other jobs)
-``make formal-async_fifo.async_fifo.prove_pdr``        4      PASS, about 15 CPU minutes, an earlier run
-                                                              not repeated (its model chose the same way
-                                                              at this depth)
+``make formal-async_fifo.async_fifo.prove_depth_2``    2      PASS, all 7 assertions, 125 CPU s
+``make formal-async_fifo.async_fifo.prove_pdr``        4      no answer, 1 of 7 assertions proved when
+                                                              ``FORMAL_TIMEOUT=1800`` stopped it (about
+                                                              14 CPU minutes)
 ``make formal-async_fifo.async_fifo.cover``            4      scene not reached by step 62 after 9 minutes
 ====================================================== ====== ==============================================
 
-The task at ``DEPTH`` 2 leaves out pointers of more than one address bit and
-the wrap of a larger FIFO.
+With the counts kept modulo 4 the proof at ``DEPTH`` 2 took 422 CPU s, and
+an earlier run at ``DEPTH`` 4 passed in about 15 CPU minutes.
 
 6 arn_flop_array
 ================
