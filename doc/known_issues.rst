@@ -22,12 +22,6 @@ listed in the following table.
        loss is on the egress side, and its cause is not located (suspects
        are ``FRAME_PORT_LIMIT`` at twelve ports, ties to the lower channel
        in the reader's ranking, and the scheduler's selection lead).
-   * - ``formal-async_fifo.async_fifo.prove_depth_2``
-     - The FIFO proof at a depth of two words finds the read side showing a
-       level of three words while two are held, one edge after the write
-       side enters its reset and before the read side does. The same
-       assertion holds at four words. Whether the fault is in the FIFO at
-       this depth or in the harness is not located.
    * - ``top-large-port_overload``
      - Every missing copy is a counted receive loss, and nothing is refused
        at admission, so the shortfall is on the write side. Ports below 98%
@@ -71,11 +65,16 @@ The following features of the requirements are not built in this release.
   with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at 1/16 ns, written in
   that cover task alone.
 * The transmit fragment order proof (Port MAC, section 6.1) is bounded at
-  18 cycles, which covers the first fragment of a frame and not the two
-  whole fragmented frames (about 50 cycles) that it should, and no
-  k-induction was tried. Its CRC is replaced by a constant,
-  and resets, verify and respond mPackets, a cleared ``TX_ENABLE`` and
-  changes of preemption are left out. Its cover reaches one cut only.
+  18 cycles. Its cover ``mac_tx.mm_tx.cover_two`` shows that two whole
+  fragmented frames take 47 cycles, so the bound does not cover them, and
+  no unbounded proof has finished. ``abc pdr`` on the same harness had
+  proved none of its assertions when it was stopped after about 5 minutes,
+  also with the data registers started at zero, and no k-induction with
+  strengthening invariants was written. ``abc bmc3`` with the frames of the
+  cover fixed and hold free reached step 28 after 471 s on the shared
+  machine, so a bounded run to 47 cycles does not fit the five-minute
+  limit. The CRC is replaced by a constant, and resets, verify and respond
+  mPackets, a cleared ``TX_ENABLE`` and changes of preemption are left out.
 * The covers of the gate proof are left out of ``make formal``. After the
   latency terms of the harness were derived from its paths, the hold cover
   (``sched.sched_gate.cover_hold``) reached its scene in step 63 after
@@ -83,20 +82,16 @@ The following features of the requirements are not built in this release.
   the express cover (``sched.sched_gate.cover_express``) had not reached its
   scene by step 42 when it was stopped after 7 minutes. CI therefore shows
   neither scene reachable.
-* The k-induction task of the receive fragment order proof
-  (``mac_rx.mm_rx.prove``) does not finish in 10 minutes, so only its
-  bounded task runs, to a depth of 12 cycles. ``abc pdr`` on the same
-  harness proved 8 of its 10 assertions within 20 s and left the other two
-  open after 5 minutes, so it did not replace the task. Smaller sizes were
-  not tried.
-* The PDR proof of the clock-crossing FIFO at four words
-  (``async_fifo.async_fifo.prove_pdr``) takes about 15 CPU minutes, so it is
-  left out of ``make formal`` and runs only by its own target with
-  ``FORMAL_TIMEOUT=1200``. CI runs the same proof at two words
-  (``prove_depth_2``), which leaves out pointers of more than one address
-  bit, and that task fails (section 1). The FIFO's cover
+* The proof of the clock-crossing FIFO runs in ``make formal`` at two words
+  only (``async_fifo.async_fifo.prove_depth_2``). At four words
+  (``async_fifo.async_fifo.prove_pdr``) it had proved 1 of its 7
+  assertions after about 14 CPU minutes, when a 30-minute limit stopped it,
+  against the five minutes allowed to a task. An earlier run with the
+  shadow counts kept modulo 4 passed in about 15 CPU minutes. The cover
   (``async_fifo.async_fifo.cover``) had not reached its scene by step 62
-  after 9 minutes, so it is left out of ``make formal`` as well.
+  after 9 minutes, nor at two words by step 62 after 18 minutes on a
+  machine shared with other jobs. Both run only by their own targets with a larger
+  ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).
 * The gate-level run of a top-level test on the netlist of the small build.
   The small switch was not synthesized in one piece (Arnhem-TSN Synthesis
   and Timing, section 6), so ``make netlist-test`` runs only the
@@ -299,6 +294,13 @@ not fixed.
   one address on one edge return the old word, which the macro's Liberty
   file does not state. It adds a hold register as wide as the RAM, and its
   read-valid flag has no reset.
+
+* ``arn_mm_tx_checker`` judges the transmitted mPackets where the sequencer
+  hands them to the line register, not at the XGMII pins, so a fault in
+  ``arn_mac_tx_line`` that reorders or damages a delimiter is caught in
+  simulation only by the testbenches that decode the pins. The checks of the
+  transmit proof on characters and on bytes after the last byte of a frame
+  have no simulation counterpart.
 
 4.3 Forwarding, stream identification and policing
 --------------------------------------------------

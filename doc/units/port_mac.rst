@@ -1143,12 +1143,33 @@ and stops after 10 minutes, which fails it.
 
 The receive harness (``dv/unit/mac_rx/formal``, ``mm_rx.sby``) runs the
 reassembly and leaves headers, slices and check values free within the
-decode's timing. It asserts that a continuation is appended only to an open
-frame with the expected fragment and frame counts, that no frame is opened
-over an open one, and that the output queue never overflows. The bounded
-check passed to a depth of 12 cycles and both cover points were reached. The
-unbounded proof (task ``prove``) gave no answer within 10 minutes and is not
-run (known-issues list).
+decode's timing. The decode starts every mPacket with a header word that
+carries no slice, so the harness allows a header only after a cycle without
+a slice since the last header. It keeps this rule as two flags, which hold
+for mPackets of any length. The CRC is held at its start value, as in the
+transmit harness, and the check values stay free, so every outcome of every
+check remains reachable. The harness asserts that a continuation is appended
+only to an open frame with the expected fragment and frame counts, that no
+frame is opened over an open one, that the output queue never overflows,
+and that the reassembly's open flag and counts agree with a shadow model
+and its queue pointers with its queue count.
+
+An earlier form of the harness counted cycles and slices since the last
+header, up to 15 and 14, and dropped the rule once the counts stopped. The
+unbounded proof then found an overflow of the output queue after an
+mPacket of 15 slices followed at once by a header, which the decode cannot
+produce. The tasks are listed in the following table, with the CPU time of
+one run of each make target on a machine shared with other jobs.
+
+================================== ====== =========== ==================================
+Make target                        Depth  Engine      Result
+================================== ====== =========== ==================================
+``make formal-mac_rx.mm_rx.prove`` none   abc pdr     PASS, all 10 assertions, 1.6 CPU s
+``make formal-mac_rx.mm_rx.bmc``   12     smtbmc      PASS, 1.2 CPU s
+                                          yices
+``make formal-mac_rx.mm_rx.cover`` 16     smtbmc      PASS, both points reached, in steps
+                                          yices       5 and 10, 1.2 CPU s
+================================== ====== =========== ==================================
 
 The transmit harness (``dv/unit/mac_tx/formal``, ``mm_tx.sby``) runs
 ``arn_mac_tx`` with its preemptable queue and line register. Frames arrive
@@ -1174,29 +1195,43 @@ XGMII lane by lane, in both start lanes, and asserts the following.
 * An express frame holds its whole frame and ends with the FCS.
 * No error character, unknown delimiter or other control character appears.
 
-The tasks are listed in the following table, with the results of one run
+The tasks are listed in the following table, with the CPU time of one run
 of each make target on a machine shared with other jobs.
 
-=================================== ====== =========== ==================================
-Make target                         Depth  Engine      Result
-=================================== ====== =========== ==================================
-``make formal-mac_tx.mm_tx.bmc``    18     abc bmc3    PASS, 180 s wall clock
-``make formal-mac_tx.mm_tx.cover``  20     smtbmc      PASS, reached in step 14,
-                                           yices       164 s wall clock
-=================================== ====== =========== ==================================
+====================================== ====== =========== =================================
+Make target                            Depth  Engine      Result
+====================================== ====== =========== =================================
+``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 78 CPU s
+``make formal-mac_tx.mm_tx.cover``     20     smtbmc      PASS, reached in step 14,
+                                              yices       62 CPU s
+``make formal-mac_tx.mm_tx.cover_two`` 48     smtbmc      PASS, reached in step 47,
+                                              yices       78 CPU s
+====================================== ====== =========== =================================
 
-Both tasks use the short frames, express frames of 60 to 64 bytes and
-preemptable frames of 60 to 128 bytes, so that a frame of 128 bytes may be
-cut once with ADD_FRAG_SIZE 0. The first mPacket reaches XGMII about 5
-cycles after reset and a frame of 128 bytes takes about 20 cycles, so
-depth 18 covers the first fragment of a frame and the mPackets around it,
-and not two whole fragmented frames, which take about 50 cycles. The cover
-task shows that a fragment is cut and ended with the mCRC within its depth.
+The bounded task and the first cover use the short frames, express frames
+of 60 to 64 bytes and preemptable frames of 60 to 128 bytes, so that a frame
+of 124 to 128 bytes may be cut once with ADD_FRAG_SIZE 0. The first cover
+shows that a fragment is cut and ended with the mCRC within its depth. The
+second cover (``cover_two``) sends preemptable frames of 124 bytes back to
+back with hold high exactly while a preemptable fragment is sent, and counts
+preemptable frames that end in a continuation. Two such frames are complete
+on XGMII in step 47, so a bound that covers two whole fragmented frames is
+47 cycles. The bounded task stops at 18 cycles, which covers the first
+fragment of a frame and the mPackets around it, because its run time grows
+steeply with depth. It therefore does not meet the bound of 47 cycles, and
+no k-induction or PDR proof of the transmit harness has finished (known-issues
+list). The second cover checks reachability only from step 44 on
+(``skip 44``), to keep its run time short.
 
 The CRC values themselves, the cut rule of section 3.5.4, port and joint
 resets, a cleared ``TX_ENABLE``, changes of preemption and verify and
 respond mPackets are outside this proof. They are checked by
-``make unit-mac_tx`` (section 6). The same order properties are asserted in
+``make unit-mac_tx`` (section 6). The order properties are also asserted in
 every simulation by ``arn_mm_tx_checker``, which is bound into every
-``arn_mac_tx``.
+``arn_mac_tx``. It judges the mPackets where the sequencer hands them to the
+line register, from their delimiters, ends and check kinds, and adds that a
+preemptable frame starts only while no frame is open, with SMD-S while
+preemption is active. The checks on characters and on bytes after the last
+byte of a frame are made only by the proof, because a reset in simulation
+legally ends an mPacket with an error character.
 

@@ -325,30 +325,59 @@ write side can accept words for up to ``c + 1`` write edges after
 The checker ``arn_async_fifo_checker`` is bound into every instance. It
 checks, from the true pointers of both sides, that no write is accepted into
 a full FIFO, that no read is taken from an empty one, that the FIFO never
-holds more than ``DEPTH`` words, and that each Gray pointer changes by at most
-one bit per edge outside reset. It also checks that a side clears nonzero
+holds more than ``DEPTH`` words, that the room and level seen by each side
+outside its reset never exceed the true room and level, and that each Gray
+pointer changes by at most one bit per edge outside reset. It also checks that a side clears nonzero
 pointers only while the other side is held, that each side has seen the
 other held before it leaves, that the read side holds within three edges of
 the write request, and that a shown word stays stable until it is taken.
 ``arn_fifo_checker`` checks the level, flag and stability rules of
 ``arn_fifo``.
 
-The reset handshake is also checked by SymbiYosys at ``DEPTH`` 4 with free
-clocks, in which every synchronizer may take one edge longer at random. A
-shadow count of writes and reads per slot shows that a word is read at most
-once, only after it was written since the last joint reset, and never
-overwritten before it is read. It also shows that the room and level seen by
-each side never exceed the true room and level. The proof is unbounded and
-assumes that each reset lasts at least four edges of both clocks. With resets
-of one edge it finds counterexamples. The proof at ``DEPTH`` 4 (``make
-formal-async_fifo.async_fifo.prove_pdr FORMAL_TIMEOUT=1200``) takes about 15
-CPU minutes and is left out of ``make formal``. That target runs the same
-proof at ``DEPTH`` 2 (``prove_depth_2``), which leaves out pointers of more
-than one address bit and the wrap of a larger FIFO. At ``DEPTH`` 2 the proof
-fails: one edge after the write side enters its reset, and before the read
-side does, the read side shows a level of three words while two are held.
-The cover of the proof, which reads a word after a joint reset, takes more
-than 9 minutes and is also left out of ``make formal``.
+The reset handshake is also checked by SymbiYosys with free clocks, in which
+every synchronizer may take one edge longer at random. A shadow count of
+writes and reads per slot shows that a word is read at most once, only after
+it was written since the last joint reset, and never overwritten before it
+is read. The counts are kept modulo 2, because the first write into an
+unread slot or read of a slot without a new word already breaks their
+parity. The proof also shows that the room and level seen by each side never
+exceed the true room and level. It is unbounded and assumes that each reset
+lasts at least four edges of both clocks. With resets of one edge it finds
+counterexamples.
+
+The proof replaces ``arn_sync`` by a model in which a value that changed
+since the last edge is captured as its old or its new value. Handshake bits
+choose bit by bit. The two pointer synchronizers, which the harness marks
+with the model parameter ``GRAY``, take the old or the new pointer as a
+whole, because a two-flop synchronizer can only catch the last one-bit step
+of a Gray pointer in its capture window. The model once chose by width and
+took the two-bit pointer of ``DEPTH`` 2 for two handshake bits. A write side
+that wrote two words between two read edges (Gray 00, 01, 11) could then
+deliver Gray 10 to the read side, a pointer that was never sent, and the
+read side showed a level of three words while two were held. The reset of
+the write side that fell in the first such trace played no part. The old
+model shows the same level with both resets kept released after the first,
+and the FIFO and the property were correct.
+
+The proof tasks are given in the following table, with the CPU time of one
+run of each make target on a machine shared with other jobs. ``make formal``
+runs the proof at ``DEPTH`` 2, which leaves out pointers of more than one
+address bit and the wrap of a larger FIFO. The other two tasks take longer
+than the five minutes allowed to a task there and run only by their own
+targets, with ``FORMAL_TIMEOUT`` set above its default of 600 s.
+
+====================================================== ====== ==============================================
+Make target                                            Words  Result
+====================================================== ====== ==============================================
+``make formal-async_fifo.async_fifo.prove_depth_2``    2      PASS, all 7 assertions, 125 CPU s
+``make formal-async_fifo.async_fifo.prove_pdr``        4      no answer, 1 of 7 assertions proved when
+                                                              ``FORMAL_TIMEOUT=1800`` stopped it (about
+                                                              14 CPU minutes)
+``make formal-async_fifo.async_fifo.cover``            4      scene not reached by step 62 after 9 minutes
+====================================================== ====== ==============================================
+
+With the counts kept modulo 4 the proof at ``DEPTH`` 2 took 422 CPU s, and
+an earlier run at ``DEPTH`` 4 passed in about 15 CPU minutes.
 
 6 arn_flop_array
 ================
