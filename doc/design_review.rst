@@ -467,7 +467,7 @@ listed in the following table.
        cell without a reference to be owed to the stacks by the release
        engine, a reference count decision or the reader (Arnhem-TSN Buffer
        Manager, section 9). The proof is bounded (known-issues list).
-     - ``make formal-bm.bm_owner.bmc`` (depth 29),
-       ``make formal-bm.bm_alloc.bmc`` (depth 29) and ``make
+     - ``make formal-bm.bm_owner.bmc`` (depth 17),
+       ``make formal-bm.bm_alloc.bmc`` (depth 17) and ``make
        formal-bm.bm_owner.cover`` (exhaustion, discard during a read, fill
        and drain). ``unit-bm`` and every top-level test run the checker.

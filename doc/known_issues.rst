@@ -37,10 +37,10 @@ listed in the following table.
 The following features of the requirements are not built in this release.
 
 * The cell ownership proof (Arnhem-TSN Buffer Manager, section 9) is
-  bounded at 29 cycles, of which the init sequence takes 22. Its cover task
-  reaches buffer exhaustion with multicast copies waiting in 34 cycles, a
-  discard of one copy while another copy of the frame is read in 38 and a
-  fill and drain of all 16 cells in 62, all beyond the proved depth, where
+  bounded at 17 cycles, of which the init sequence takes 10. Its cover task
+  reaches buffer exhaustion with multicast copies waiting in 22 cycles, a
+  discard of one copy while another copy of the frame is read in 26 and a
+  fill and drain of all 16 cells in 50, all beyond the proved depth, where
   the assertions hold only along the cover traces. k-induction of the
   smaller ``bm_alloc`` task did not finish one step in five minutes, and
   ``abc pdr`` left 85 of its 130 assertions open after twelve minutes.

@@ -726,16 +726,16 @@ run of each make target on a shared machine.
 ========================== ================================== ============== ===== ===== ==================================
 Task                       Checks                             Engine         Depth CPU s Make target
 ========================== ================================== ============== ===== ===== ==================================
-``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       29    77    ``make formal-bm.bm_owner.bmc``
-``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    139   ``make formal-bm.bm_owner.cover``
-``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       29    32    ``make formal-bm.bm_alloc.bmc``
+``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       17    77    ``make formal-bm.bm_owner.bmc``
+``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   50    104   ``make formal-bm.bm_owner.cover``
+``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       17    28    ``make formal-bm.bm_alloc.bmc``
                            invariants of the init sequence,
                            the stacks and the channels
 ========================== ================================== ============== ===== ===== ==================================
 
-The proof is bounded. The init sequence takes the first 22 cycles, so both
-``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 34 cycles
-and a fill and drain of all 16 cells 62 (section 9.5), so neither lies
+The proof is bounded. The init sequence takes the first 10 cycles, so both
+``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 22 cycles
+and a fill and drain of all 16 cells 50 (section 9.5), so neither lies
 within the proved depth. Every assertion of section 9.3 holds along the
 cover traces of section 9.5, which checks those paths only. Each cycle
 beyond the depth took several times as long as the one before it.
@@ -759,9 +759,9 @@ counted from 0, at which they are reached are listed in the following table.
 ========================================================= =====
 Scene                                                     Step
 ========================================================= =====
-No free cell while a multicast copy holds cells           33
-A multicast copy discarded while another copy is read     37
-Every cell taken, then every frame cell back on a stack   61
+No free cell while a multicast copy holds cells           21
+A multicast copy discarded while another copy is read     25
+Every cell taken, then every frame cell back on a stack   49
 ========================================================= =====
 
 9.6 Simulation

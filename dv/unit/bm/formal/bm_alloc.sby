@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 29
+bmc: depth 17
 
 [engines]
 abc bmc3

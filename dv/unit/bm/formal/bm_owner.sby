@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 29
+bmc: depth 17
 cover: mode cover
-cover: depth 62
+cover: depth 50
 
 [engines]
 bmc: abc bmc3
