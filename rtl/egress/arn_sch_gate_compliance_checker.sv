@@ -1,5 +1,5 @@
 // =============================================================================
-// arn_sch_gate_compliance_checker.sv : no preemptable byte past a close
+// arn_sch_gate_compliance_checker.sv : no preemptable byte past a close or guard
 // =============================================================================
 
 module arn_sch_gate_compliance_checker
@@ -17,6 +17,8 @@ module arn_sch_gate_compliance_checker
   input logic                          gate_resync,
   input class_mask_t                   gate_states,
   input logic [15:0]                   min_latency,
+  input logic [15:0]                   guard_band,
+  input logic [BYTE_TIME_W-1:0]        byte_time,
   input logic                          sch_qm_deq_valid,
   input tclass_t                       sch_qm_deq_class,
   input logic                          sch_qm_deq_pmac,
@@ -135,17 +137,20 @@ module arn_sch_gate_compliance_checker
   // Properties
   // ---------------------------------------------------------------------------
   // A byte counted between two reports left the pins at most the report lag
-  // before the earlier one, so its gate must not have been closed at the pins
-  // over all of that time.
-  logic progress;
+  // before the earlier one, so the close of its gate at the pins must lie
+  // more than GUARD_BAND byte times after that point.
+  logic   progress;
+  longint guard_ns;
+
+  assign guard_ns = (longint'(guard_band) * longint'(byte_time)) >>> FRAC_W;
 
   assign progress = busy_q && mac_sch_pmac_busy && (mac_sch_pmac_ended == ended_q)
                     && (mac_sch_pmac_sent > sent_q) && (level_q != '0) && !mac_sch_pmac_flush;
 
   a_pmac_byte_in_gate :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    progress |-> !pins_closed(frames_q[0], now_q - REPORT_LAG_NS))
-  else $error("preemptable byte sent while its gate was closed at the pins");
+    progress |-> !pins_closed(frames_q[0], now_q - REPORT_LAG_NS + guard_ns))
+  else $error("preemptable byte sent while its gate or its guard band was closed at the pins");
 
   a_pmac_frames_tracked :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -52,7 +52,9 @@ module tb_sch_gate_formal
   localparam int ARRIVE_MAX      = 10;
   localparam int GRANT_MAX       = 3;
   localparam int LEN_MIN         = 60;
-`ifdef ARN_FORMAL_SHORT_FRAMES
+`ifdef ARN_FORMAL_LEN_MAX
+  localparam int LEN_MAX         = `ARN_FORMAL_LEN_MAX;
+`elsif ARN_FORMAL_SHORT_FRAMES
   localparam int LEN_MAX         = 128;
 `else
   localparam int LEN_MAX         = 1500;
@@ -76,6 +78,11 @@ module tb_sch_gate_formal
 
   localparam int WATCH_SMALL     = 1;
   localparam int SENDERS_SMALL   = 3;
+`ifdef ARN_FORMAL_SMALL
+  localparam int SENDERS         = SENDERS_SMALL;
+`else
+  localparam int SENDERS         = NUM_CLASSES;
+`endif
 
   localparam int EXPRESS = 0;
   localparam int PMAC    = 1;
@@ -170,6 +177,7 @@ module tb_sch_gate_formal
         mgmt_sch_req.addr  = 16'h0270;
         mgmt_sch_req.wdata = 32'(OPEN_LEAD_NS);
       end
+`ifdef ARN_FORMAL_COVER_HOLD
       3'd5: begin
         mgmt_sch_req.addr  = 16'h0268;
         mgmt_sch_req.wdata = 32'(HOLD_ADVANCE_COVER);
@@ -178,6 +186,7 @@ module tb_sch_gate_formal
         mgmt_sch_req.addr  = 16'h026C;
         mgmt_sch_req.wdata = 32'(BYTE_TIME_COVER);
       end
+`endif
       default: begin
         mgmt_sch_req.addr  = '0;
         mgmt_sch_req.wdata = '0;
@@ -257,7 +266,7 @@ module tb_sch_gate_formal
           reload_q[c]          <= 2'd2;
         end else if (reload_q[c] != '0) begin
           reload_q[c] <= reload_q[c] - 1'b1;
-        end else if (!qm_sch_head_valid[c] && config_done && free_head_valid[c]) begin
+        end else if (!qm_sch_head_valid[c] && config_done && free_head_valid[c] && (c < SENDERS)) begin
           qm_sch_head_valid[c] <= 1'b1;
           qm_sch_head_len[c]   <= free_head_len[c];
         end
@@ -266,14 +275,14 @@ module tb_sch_gate_formal
   end
 
   // The small tasks watch class 1, and only classes 0 to 2 send, one on
-  // either side of it in priority.
+  // either side of it in priority. Both are fixed in the netlist rather than
+  // assumed, so that the logic of the silent classes folds away.
+  tclass_t watch_choice;
+
 `ifdef ARN_FORMAL_SMALL
-  always_comb begin
-    assume (free_watch_class == tclass_t'(WATCH_SMALL));
-    for (int c = SENDERS_SMALL; c < NUM_CLASSES; c++) begin
-      assume (!free_head_valid[c]);
-    end
-  end
+  assign watch_choice = tclass_t'(WATCH_SMALL);
+`else
+  assign watch_choice = free_watch_class;
 `endif
 
   always_comb begin
@@ -383,14 +392,26 @@ module tb_sch_gate_formal
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       hold_history_q <= '0;
+`ifdef ARN_FORMAL_FIXED_LAGS
+      hold_lag_q     <= free_hold_lag;
+`else
       hold_lag_q     <= 4'(HOLD_LAG_MIN);
+`endif
     end else begin
       hold_history_q <= {hold_history_q[HOLD_LAG_MAX-1:0], sch_mac_hold};
+`ifndef ARN_FORMAL_FIXED_LAGS
       hold_lag_q     <= free_hold_lag;
+`endif
     end
   end
 
   always_comb begin
+`ifdef ARN_FORMAL_FIXED_LAGS
+    if (!core_rst_n) begin
+      assume (free_hold_lag >= 4'(HOLD_LAG_MIN));
+      assume (free_hold_lag <= 4'(HOLD_LAG_MAX));
+    end
+`endif
     if (core_rst_n) begin
       assume (free_hold_lag >= 4'(HOLD_LAG_MIN));
       assume (free_hold_lag <= 4'(HOLD_LAG_MAX));
@@ -545,18 +566,29 @@ module tb_sch_gate_formal
       sent_history_q  <= '0;
       ended_history_q <= '0;
       ended_q         <= '0;
+`ifdef ARN_FORMAL_FIXED_LAGS
+      report_lag_q    <= free_report_lag;
+`else
       report_lag_q    <= '0;
+`endif
     end else begin
       ended_q         <= ended_next;
       ended_history_q <= {ended_history_q[REPORT_LAG_MAX-1:0], ended_next};
       busy_history_q <= {busy_history_q[REPORT_LAG_MAX-1:0], line_next.pmac_open};
       sent_history_q <= {sent_history_q[REPORT_LAG_MAX-1:0],
                          line_next.pmac_open ? line_next.pmac_sent : frame_len_t'(0)};
+`ifndef ARN_FORMAL_FIXED_LAGS
       report_lag_q   <= free_report_lag;
+`endif
     end
   end
 
   always_comb begin
+`ifdef ARN_FORMAL_FIXED_LAGS
+    if (!core_rst_n) begin
+      assume (free_report_lag <= 5'(REPORT_LAG_MAX));
+    end
+`endif
     if (core_rst_n) begin
       assume (free_report_lag <= 5'(REPORT_LAG_MAX));
       assume (free_report_lag <= report_lag_q + 1'b1);
@@ -626,15 +658,23 @@ module tb_sch_gate_formal
   end
 
   // Transitions are further apart than two cycles, so a slot inside one cycle
-  // and the next meets at most one, and both of its ends decide.
+  // and the next meets at most one, and both of its ends decide. GUARD_BAND
+  // byte times after the slot must still lie before the close. That margin
+  // is checked while the gate is open at the start of the cycle, which
+  // covers the last byte of every frame.
+  logic [21:0] guard_ticks;
+
+  assign guard_ticks = 22'(guard_band) * 22'(TICKS_PER_BYTE);
+
   function automatic logic open_at(logic [21:0] at);
     return pin_open ? (at < pin_remain) : (at >= pin_remain);
   endfunction
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      slot_in_gate[j] = open_at(22'(phase_q) + 22'(j * TICKS_PER_BYTE))
-                        && open_at(22'(phase_q) + 22'((j + 1) * TICKS_PER_BYTE - 1));
+      automatic logic [21:0] slot_end = 22'(phase_q) + 22'((j + 1) * TICKS_PER_BYTE - 1);
+      slot_in_gate[j] = open_at(22'(phase_q) + 22'(j * TICKS_PER_BYTE)) && open_at(slot_end)
+                        && (!pin_open || (slot_end + guard_ticks < pin_remain));
     end
   end
 
