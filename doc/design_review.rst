@@ -265,10 +265,17 @@ tasks, which ``make formal`` and CI run.
      - Make target
    * - Gate compliance (Egress Scheduler, section 10.1)
      - A byte of a class, express or preemptable, on the line while the gate
-       of its class is closed at the pins (DR-3)
+       of its class is closed at the pins or less than GUARD_BAND byte
+       times before it closes (DR-3)
      - ``make formal-sched.sched_gate.bmc`` and
-       ``make formal-sched.sched_gate.bmc_frames``. The covers
+       ``make formal-sched.sched_gate.bmc_small``. The covers
        ``cover_hold`` and ``cover_express`` run only by their own targets
+   * - Gate engine (Egress Scheduler, section 10.2)
+     - A gate state that changes away from the entry times of the list in
+       force, or shows other states than its entry, through the list
+       window, the commit sweep, the search and the bank swap at the start
+       of a list of four entries
+     - ``make formal-sched.sched_gate.engine``
    * - MAC merge transmit order (Port MAC, section 6.1)
      - A fragment on XGMII out of sequence: a continuation with the wrong
        frame or fragment count, a preemptable frame started while another

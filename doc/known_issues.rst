@@ -46,23 +46,32 @@ The following features of the requirements are not built in this release.
   bounded at 31 cycles and reaches neither buffer exhaustion nor a fill and
   drain of all 16 cells (section 4.4).
 * The gate compliance proof (Egress Scheduler, section 10.1) is bounded at
-  29 cycles from reset (``bmc``, all traffic free) and at 33 cycles
-  (``bmc_frames``, short frames), which covers only the first cycles of line
-  traffic. A depth that follows one longest frame of its short-frame task
-  and one whole gate cycle, about 85 cycles, is not reached within the
-  five-minute limit, and no k-induction was tried. The proof replaces the
-  gate engine by a model of its contract, so the engine, its list RAMs,
-  commit, swap, search, resynchronisation, time steps and flush are not
-  proved. A task on the engine itself (``arn_sch_gate`` with a list of four
-  entries) is not built. In the proof every other class is always open and
-  every class is strict, and the short-frame task watches class 1 with only
-  classes 0 to 2 sending. The express half of the byte property is proved
-  only there, because express bytes leave no trace at the scheduler's ports
-  for ``arn_sch_gate_compliance_checker``. The byte property holds the
-  bytes inside the open gate and does not check that GUARD_BAND bytes of
-  margin are left before the close. The hold cover is reached only
-  with ``HOLD_ADVANCE`` at 20 ns and ``BYTE_TIME`` at 1/16 ns, written in
-  that cover task alone.
+  27 cycles from reset (``bmc``, all traffic free) and at 30 cycles
+  (``bmc_small``, frames of 60 to 128 bytes), which covers only the first
+  cycles of line traffic. The requirement asks for a depth that follows one
+  longest frame of the harness and one whole gate cycle, about 85 cycles
+  with frames of 128 bytes, or an unbounded proof. Neither is met. Since
+  the guard band became part of the byte property each step is slower, and
+  ``bmc`` was cut from 29 to 27 cycles to fit the five-minute limit. A trial with frames of 60 to 64 bytes, lags fixed
+  for each trace and transitions at most 50 cycles apart reached only step 33
+  in 279 s of wall clock time on the loaded machine, so small frames and a short gate cycle alone do not
+  get there. No k-induction was tried. In the proof every other class is
+  always open and every class is strict, and ``bmc_small`` watches class 1
+  with only classes 0 to 2 sending. The express half of the byte property
+  is proved only there, because express bytes leave no trace at the
+  scheduler's ports. The bound checkers check the fit of an express frame
+  at its pick instead.
+* The gate engine proof (Egress Scheduler, section 10.2) runs one list of
+  four entries through its commit and its start, with entries of 3 or 8 ns
+  and cycle times of 21, 30, 42 or 63 ns, on a time base that jumps or runs
+  at 8 ns a cycle while nothing is due. The soundness of that time model
+  rests on an argument from the design and is not proved. A second commit
+  while the list runs, and with it the change of a running list, the
+  shortened and extended cycle and the replacement of a pending change, is
+  not reached within the limit. Nor are a base time that the search moves,
+  time steps and resynchronisation, or a cleared GATE_ENABLED. Those cases
+  are checked only in simulation, by ``a_change_at_entry`` in the gate
+  checker.
 * The transmit fragment order proof (Port MAC, section 6.1) is bounded at
   18 cycles, which covers the first fragment of a frame and not the two
   whole fragmented frames (about 50 cycles) that it should, and no

@@ -1095,30 +1095,43 @@ gates are closed during a resynchronisation, that gate events enter the event
 queue in time order and wait while it is full, that the banks swap only with
 a change pending, and that the search and the sweep end in bounded time.
 
+The gate checker also keeps its own copy of the administrative list from the
+window writes and takes it with the schedule at every commit. It asserts
+that ConfigChangeTime is a cycle start ``AdminBaseTime + N x
+AdminCycleTime`` at or after the base time (``a_change_time_on_grid``), and
+that the gate state register changes in cycle ``n`` only when an entry of
+the list in force starts in ``(E(n - 2), E(n - 1)]`` with the states that the
+register shows (``a_change_at_entry``). An entry of a list starts at its base
+time plus a whole number of cycle times plus the intervals before it, and
+the pending list is in force from ConfigChangeTime. Shortened and extended
+cycles move no entry off that grid, so the check holds for both. It is
+suspended for two cycles after a time step.
+
 ``arn_sch_gate_compliance_checker`` is bound into every port scheduler. It
 keeps its own list of preemptable picks, finds the frame of each progress
 report from its ended count, and records when the gate state register of
 each class closes. It asserts that ``mac_sch_pmac_sent`` of a frame never
-grows while the gate of its class has been closed at the pins since before
-the report lag of 64 ns (``a_pmac_byte_in_gate``), taking the pins to close
-``MIN_LATENCY`` after the register. It forgets every close while no list
-runs, during a resynchronisation and at a time step, because the gates then
-change without the lead. Express bytes leave no trace at the scheduler's
-ports, so the express half of the rule is checked only by the proof below
-and by the pin monitors of the top-level tests.
+grows once the close of its gate at the pins lies less than GUARD_BAND x
+BYTE_TIME after the point 64 ns (the report lag) before the earlier report
+(``a_pmac_byte_in_gate``), taking the pins to close ``MIN_LATENCY`` after the
+register. It forgets every close while no list runs, during a
+resynchronisation and at a time step, because the gates then change without
+the lead. Express bytes leave no trace at the scheduler's ports. For them
+the checkers assert the fit of section 6.1 at the pick, and the bytes
+themselves are checked only by the proof below and by the pin monitors of
+the top-level tests.
 
 10.1 Gate compliance proof
 --------------------------
 
 A SymbiYosys harness in ``dv/unit/sched/formal`` checks that no byte of a
-class reaches the pins while the gate of that class is closed, with express
-traffic unconstrained (DR-3). It runs the scheduler RTL of one port
-(``arn_egress_scheduler`` with its registers, selection, shapers and guard
-hold) and replaces the gate control engine by a model of its contract
-(``arn_sch_gate_contract.sv``, a module of the same name and ports). The
-list RAMs, the commit and the cycle start search are therefore not part of
-the proof. They are covered by the gate cases of ``make unit-sched``, which
-check the engine against the schedule.
+class reaches the pins while the gate of that class is closed, or less than
+GUARD_BAND byte times before it closes, with express traffic unconstrained
+(DR-3). It runs the scheduler RTL of one port (``arn_egress_scheduler`` with
+its registers, selection, shapers and guard hold) and replaces the gate
+control engine by a model of its contract (``arn_sch_gate_contract.sv``, a
+module of the same name and ports). The engine is proved against its list by
+a second harness (section 10.2).
 
 The contract follows one watched class, chosen freely at reset, through a
 free schedule. Its transitions are at least 1,300 ticks (28.9 ns) apart,
@@ -1213,71 +1226,68 @@ cycles. In the design the release path takes at most 25.6 ns and the frame
 path at least 50.0 ns (section 6.2.1), so a frame picked after a release
 never finds the MAC still holding either.
 
-The property is checked in every byte slot: a slot of a frame of the watched
-class, from its preamble to its last check byte, must lie wholly inside an
-open interval of its gate at the pins, which is the schedule moved back by
-MIN_LATENCY. The harness also asserts that the register writes took effect
-and that the MAC model never holds more than four frames of a channel.
+The property is checked in every byte slot. A slot of a frame of the
+watched class, from its preamble to its last check byte, must lie wholly
+inside an open interval of its gate at the pins, which is the schedule moved
+back by MIN_LATENCY. While the gate is open at the start of the slot's
+cycle, GUARD_BAND byte times after the slot must also lie before the close.
+That covers the last byte of every frame, because no frame fits between an
+opening and the end of the cycle that follows it. The harness also asserts
+that the register writes took effect and that the MAC model never holds
+more than four frames of a channel.
 
 Before these terms were derived, the harness wrote MIN_LATENCY 16 ns and
 LATENCY_SPREAD 8 ns, kept OPEN_LEAD at 16 ns, and let the MAC see the hold
 5 to 15 cycles late. Its short-frame task then failed the byte property in
-step 53. A preemptable frame of the watched class was picked five cycles
-before the guard hold rose for it, and the MAC, whose hold lag fell from 14
-to 10 cycles, still saw the hold low when the frame arrived and started it
-about 50 ns before the close. Both parts of that environment were wrong
-against its own paths. MIN_LATENCY plus LATENCY_SPREAD was 24 ns, where the
-harness needs 31.3 ns from the cycle of the fit, so a frame could start later
-than its fit allows. A hold lag of up to 15 cycles was longer than the
-harness's frame path and than the release path of the design, so the MAC
-could start a frame on a hold level that was already stale, or hold a frame
-picked after a release. The design has neither gap, because OPEN_LEAD,
-MIN_LATENCY and LATENCY_SPREAD are derived from its paths (section 6.2.3) and
-its release path is shorter than its frame path. The harness was therefore
-at fault and the RTL was not changed. The former trace was not kept, so this
-reading rests on its record and on the timing above. The tasks with the
-derived terms pass to their depths, which stop short of step 53, so the
-repair is shown by the derivation and not by a run to that step.
+step 53, with a preemptable frame of the watched class started about 50 ns
+before the close. MIN_LATENCY plus LATENCY_SPREAD was 24 ns where the
+harness needs 31.3 ns from the cycle of the fit, and a hold lag of up to 15
+cycles was longer than the harness's frame path and than the release path of
+the design. The harness was therefore at fault, and the RTL was not changed.
+The former trace was not kept. The tasks with the derived terms pass to
+their depths, which stop short of step 53, so the repair is shown by the
+derivation and not by a run to that step.
 
 The tasks are listed in the following table. Each is run with
 ``make formal-sched.sched_gate.<task>`` and stops after 10 minutes, which
-fails it. The proof tasks use ``abc bmc3``, which reached a few cycles more
-than ``smtbmc`` within five minutes, and the covers ``smtbmc`` with
+fails it. The proof tasks use ``abc bmc3``, and the covers ``smtbmc`` with
 Bitwuzla. The checks are bounded from reset. No induction was attempted, so
-nothing is claimed beyond the depth.
+nothing is claimed beyond the depth. ``bmc_small`` and the covers fix the
+watched class and the classes that send in the netlist, so that the logic
+of the silent classes folds away.
 
 ================= ====== ================================================== ===================
 Task              Depth  Checks                                             Result
 ================= ====== ================================================== ===================
-``bmc``           29     The byte property and the model limits, with all   PASS, 183 s wall
-                         traffic free                                       clock
-``bmc_frames``    33     As ``bmc``, with every frame 60 to 128 bytes long, PASS, 286 s wall
-                         class 1 watched and only classes 0 to 2 sending,   clock
+``bmc``           27     The byte property and the model limits, with all   PASS, 109.6 CPU s
+                         traffic free                                       (472 s wall clock)
+``bmc_small``     34     As ``bmc``, with every frame 60 to 128 bytes long, PASS, 90.5 CPU s
+                         class 1 watched and only classes 0 to 2 sending,   (285 s wall clock)
                          one on either side of it in priority
-``cover_hold``    80     A preemptable frame of the watched class is cut at Reached in step 63
-                         a hold and stays suspended while its gate is       after 523 s, then
-                         closed at the pins, with the assumptions of the    stopped at 10
-                         next table                                         minutes while
-                                                                            writing its trace.
-                                                                            Not run by ``make
-                                                                            formal``
-``cover_express`` 60     The last check byte of an express frame of the     Not reached by
-                         watched class leaves less than 16 ns before its    step 42 in 7
-                         close. Only the watched class sends, with frames   minutes (stopped),
-                         of 60 to 64 bytes, every request granted at once,  not run by
-                         every frame at the MAC 10 cycles after its request ``make formal``
+``cover_hold``    80     A preemptable frame of the watched class is cut at @HR@
+                         a hold and stays suspended while its gate is
+                         closed at the pins, with the assumptions of the
+                         next table
+``cover_express`` 60     The last check byte of an express frame of the     @ER@
+                         watched class leaves less than 16 ns before its
+                         close. Only the watched class sends, with frames
+                         of 60 to 64 bytes, every request granted at once,
+                         every frame at the MAC 10 cycles after its request
                          and every opening shown without delay
 ================= ====== ================================================== ===================
 
-The results above were measured on a machine shared with other jobs, so
-the wall clock times vary with its load. The register writes, the first
-pick and the path to the MAC take the first 25 cycles or so of every trace,
-so the depths reached within five minutes cover only the first cycles of
-line traffic after reset, against a close or an opening at any point. A
+The results above were measured with the make targets on a machine shared
+with other jobs, so the wall clock times vary with its load. The register
+writes, the first pick and the path to the MAC take the first 25 cycles or
+so of every trace, so both depths cover only the first cycles of line
+traffic after reset, against a close or an opening at any point. A
 preemptable frame of 128 bytes takes 55 cycles on the line, so a depth that
-follows one longest frame of the short-frame task and one whole gate cycle
-to their ends is about 85 cycles. Such a depth was not
-reached within the time limit (known-issues list).
+follows one longest frame of ``bmc_small`` and one whole gate cycle to their
+ends is about 85 cycles. That depth is not reached within the time limit,
+and no induction was tried (known-issues list). The GUARD_BAND margin in
+the byte property makes every step slower, so ``bmc`` was cut from 29 to 27
+cycles. ``bmc_small`` reaches one cycle more than the former
+short-frame task, because its silent classes now fold away.
 
 With the reset registers a preemptable frame of 128 bytes is picked only
 while its gate stays open for its first 124 bytes and WIRE_OVERHEAD (118
@@ -1296,7 +1306,7 @@ BYTE_TIME                1/16 ns (``0x01000``), written the same way, so that
                          the fit of section 6.1 and the guard hold need a
                          short open time only
 GUARD_BAND               0
-Traffic                  Watched class only, preemptable, 128 bytes, which
+Traffic                  Watched class 1 only, preemptable, 128 bytes, which
                          permits a single cut after 64 data bytes.
                          Preemption active, ADD_FRAG_SIZE 0
 Grant and path           Every request granted at once, the frame at the MAC
@@ -1311,10 +1321,91 @@ These HOLD_ADVANCE and BYTE_TIME values are below what the bounds of
 section 6.1 need for the stated lags and the line rate. They are used only
 so that the scene falls within the depth, and the byte property is assumed
 there for that reason. The cover shows that the hold and the cut work as a
-sequence. It does not show that the reset values reach
-the scene, and the proof tasks keep them. The resumption after the next
-opening is not covered, because with the derived latency terms that scene
-did not finish within the time limit.
+sequence. It does not show that the reset values reach the scene, and the
+proof tasks keep them. The resumption after the next opening is not covered.
+
+10.2 Gate engine proof
+----------------------
+
+A second harness (``tb_sch_gate_engine_formal.sv``) runs the gate engine
+itself, ``arn_sch_gate`` with its commit sweep, search, cycle planner, entry
+prefetch, event queue and gate state, on its own ports and parameters. It
+writes a list of four entries through the list window, commits it and
+checks the gate state register against its own model of the list in force.
+The list RAMs are the RAM wrapper cut to its first four words
+(``arn_ram_1rw_formal.sv``, a module of the same name and ports). The cut
+model asserts that no access reaches past entry 3, so it hides no read.
+
+The harness is given in the following table.
+
+======================== =====================================================
+Part                     Model
+======================== =====================================================
+List                     Four entries with free gate states and operations.
+                         Entries 0 to 2 last 3 or 8 ns, entry 3 the same or
+                         0, so every entry is on time (section 5.5)
+Schedule                 Cycle time 21, 30, 42 or 63 ns, extension 0,
+                         length 4.
+                         AdminBaseTime is MIN_LATENCY plus 1,088 ns after the
+                         commit, so the search takes it as it is
+Registers                GATE_ENABLED set and ADMIN_GATE free from reset,
+                         MIN_LATENCY 16 ns, HOLD_ADVANCE 16 ns, LATENCY_SPREAD
+                         and OPEN_LEAD at their reset values
+Register side            Eight window writes, each issued in the cycle the
+                         one before is done, then CONFIG_CHANGE as the
+                         register block accepts it: not while the engine is
+                         busy or locked, held while it plans
+Time base                Seconds 0, from 1 ms. The time advances by 3 ns a
+                         cycle, the bound of one core period, or by 8 ns while
+                         the next change is more than 32 ns ahead. While
+                         nothing is due within the engine's reach and 8
+                         cycles have passed without a change, a commit or a
+                         write, the time jumps to 24 ns short of the reach
+                         of the next change (its time less MIN_LATENCY,
+                         256 ns and HOLD_ADVANCE). No time step
+======================== =====================================================
+
+The model takes the list's changes in time order at ``E(n) = T(n) +
+MIN_LATENCY``: before ConfigChangeTime the gates follow ADMIN_GATE, from it
+entry 0 starts a cycle every cycle time, and an entry that would start at or
+after the end of its cycle is skipped. The task asserts in every cycle that
+the gate state register shows the states of the entry in force, that it
+does not change between two entry times, that GATE_STATUS.RUNNING rises at
+ConfigChangeTime, and that the engine's ConfigChangeTime is the base time.
+The harness also asserts that no window write is refused and that at most
+two changes fall in one cycle. With the shortest cycle time the time base
+and the register side take the same steps in every trace, and the list
+starts its second cycle in step 89. The task asserts that it has done so,
+which fails if the engine stalls and shows that the depth reaches past the
+commit, the bank swap at the start of the list and one whole cycle of it.
+
+The time model and the few interval values are what make the task fit the
+limit. With free intervals of 3 to 18 ns and cycle times of 21 to 63 ns the
+task reached only step 77 in 225 s of wall clock time. The engine compares time only at
+the reach of an entry, its hold time and its own time, so a jump that
+crosses none of these after the engine has settled leaves it in the state
+that the stepped time would. The 8 ns steps still leave it 36 cycles
+between the reach of a change and the change, against about 15 that it
+needs to plan a cycle and pass its entries on. Both are arguments from the
+design and not part of the proof.
+
+The task is listed in the following table. It runs with ``make
+formal-sched.sched_gate.engine``.
+
+================= ====== ================================================== ===================
+Task              Depth  Checks                                             Result
+================= ====== ================================================== ===================
+``engine``        90     The properties above and the progress to step 89   @GR@
+================= ====== ================================================== ===================
+
+The task leaves out a change of a running list (a second commit, the
+shortened and extended cycle, the replacement of a pending change), a base
+time that the search moves, time steps and resynchronisation, a cleared
+GATE_ENABLED, other interval and cycle values, lists longer than four
+entries and every entry index above 3. Those remain with the gate cases of ``make unit-sched``
+and the bound checker of section 10, which checks every gate change of every
+test against the list in force.
+
 
 11 Latency Bounds of Reserved Streams
 =====================================

@@ -63,11 +63,7 @@ module arn_sch_gate
   localparam int TICKS_PER_CYCLE = 100;
   localparam int TICK_W          = 20;
   localparam int INTERVAL_MIN    = 1300;                       // above MIN_LATENCY plus two cycles
-`ifdef ARN_FORMAL_INTERVAL_MAX
-  localparam int INTERVAL_MAX    = `ARN_FORMAL_INTERVAL_MAX;
-`else
   localparam int INTERVAL_MAX    = 2 ** 17 - 1;
-`endif
   localparam int SINCE_MAX       = 2 ** 18;
   localparam int OPEN_NS_MAX     = 2 ** 16 - 1;
   localparam int LATE_MAX        = 3;                          // cycles an opening may be shown late

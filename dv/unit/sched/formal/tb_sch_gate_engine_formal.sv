@@ -11,9 +11,9 @@ module tb_sch_gate_engine_formal
   // list contents and schedule, held from reset
   input class_mask_t [3:0]     free_gates,
   input gate_op_t    [3:0]     free_op,
-  input logic        [3:0][3:0] free_interval,
+  input logic        [3:0]     free_interval,
   input logic                  free_last_zero,
-  input logic        [5:0]     free_cycle,
+  input logic        [1:0]     free_cycle,
   input class_mask_t           free_admin_gate
 );
 
@@ -26,12 +26,14 @@ module tb_sch_gate_engine_formal
   localparam int PLAN_REACH_NS = 256;                          // Egress Scheduler 5.5
   localparam int SEARCH_AHEAD  = 1024 + 64;                    // start margin and the sweep
   localparam int INTERVAL_MIN  = 3;
+  localparam int INTERVAL_LONG = 8;
   localparam int CYCLE_MIN     = 21;                           // 4 entries and 3 core periods
-  localparam int QUIET_CYCLES  = 16;
+  localparam int QUIET_CYCLES  = 8;
   localparam int JUMP_GUARD_NS = 24;
   localparam int JUMP_MIN_NS   = 4;
   localparam int TIME_START_NS = 1_000_000;
   localparam int STEP_NS       = 3;                            // CYCLE_BOUND
+  localparam int FAST_STEP_NS  = 8;
   localparam int REACH_NS      = LATENCY_NS + PLAN_REACH_NS + ADVANCE_NS;
 
   typedef logic [31:0] tns_t;
@@ -47,8 +49,10 @@ module tb_sch_gate_engine_formal
   // ---------------------------------------------------------------------------
   // Reset and held choices
   // ---------------------------------------------------------------------------
-  // Entries 0 to 2 last 3 to 18 ns, entry 3 the same or 0, and the cycle 21
-  // to 63 ns, so that every entry is on time (Egress Scheduler, section 5.5).
+  // Entries 0 to 2 last 3 or 8 ns, entry 3 the same or 0, and the cycle 21,
+  // 30, 42 or 63 ns, so that every entry is on time (Egress Scheduler,
+  // section 5.5). The few values keep the time terms narrow enough for the
+  // depth.
   logic                  core_rst_n = 1'b0;
   class_mask_t [3:0]     gates;
   gate_op_t    [3:0]     ops;
@@ -66,18 +70,19 @@ module tb_sch_gate_engine_formal
       gates      <= free_gates;
       ops        <= free_op;
       admin_gate <= free_admin_gate;
-      cycle      <= tns_t'(free_cycle);
+      unique case (free_cycle)
+        2'd0:    cycle <= tns_t'(CYCLE_MIN);
+        2'd1:    cycle <= 32'd30;
+        2'd2:    cycle <= 32'd42;
+        default: cycle <= 32'd63;
+      endcase
       for (int i = 0; i < ENTRIES_USED; i++) begin
-        interval[i] <= tns_t'(free_interval[i]) + tns_t'(INTERVAL_MIN);
+        interval[i] <= free_interval[i] ? tns_t'(INTERVAL_LONG) : tns_t'(INTERVAL_MIN);
       end
       if (free_last_zero) begin
         interval[ENTRIES_USED-1] <= '0;
       end
     end
-  end
-
-  always_comb begin
-    assume (free_cycle >= 6'(CYCLE_MIN));
   end
 
   always_comb begin
@@ -90,16 +95,20 @@ module tb_sch_gate_engine_formal
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
-  // 3 ns a cycle, the bound of one core period, so that the waits of the
-  // engine take the fewest cycles. While nothing of the engine is due within
-  // its reach the time jumps to the end of that span (jump_bound below).
+  // 3 ns a cycle, the bound of one core period. While nothing of the engine
+  // is due within its reach the time jumps to the end of that span
+  // (jump_bound below), and while the next change is more than 32 ns ahead
+  // it runs at 8 ns a cycle. That still leaves the engine 36 cycles between
+  // the reach of a change and the change, where it needs about 15.
   tns_t      time_q;
   tns_t      time_step;
   tns_t      jump_bound;
   logic      jump_ok;
+  logic      fast_ok;
   ptp_time_t tb_ptp_time;
 
-  assign time_step = jump_ok ? jump_bound - 1'b1 - time_q : tns_t'(STEP_NS);
+  assign time_step = jump_ok ? jump_bound - 1'b1 - time_q
+                     : (fast_ok ? tns_t'(FAST_STEP_NS) : tns_t'(STEP_NS));
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -355,7 +364,7 @@ module tb_sch_gate_engine_formal
   // at the next change: the reach of the planner and the prefetch (its time
   // less MIN_LATENCY, 256 ns and HOLD_ADVANCE), its hold time and its own
   // time. Once the next change is within reach the bound is its hold time,
-  // or the reach of the change after it. A jump also waits for 16 quiet
+  // or the reach of the change after it. A jump also waits for 8 quiet
   // cycles, by which the engine's pipelines have settled.
   function automatic tns_t less(tns_t at, int amount);
     return (at == NEVER) ? NEVER : ((at > tns_t'(amount)) ? at - tns_t'(amount) : '0);
@@ -371,6 +380,8 @@ module tb_sch_gate_engine_formal
       end
     end
   end
+
+  assign fast_ok = core_rst_n && (steps == '0) && (due_3 > now_e + tns_t'(FAST_STEP_NS + JUMP_GUARD_NS));
 
   assign jump_ok = core_rst_n && (quiet_q == 5'(QUIET_CYCLES)) && (steps == '0)
                    && (jump_bound != NEVER) && (jump_bound > time_q + tns_t'(JUMP_MIN_NS));
@@ -407,14 +418,26 @@ module tb_sch_gate_engine_formal
     end
   end
 
-  // The reach task asserts that the list never starts its second cycle, and
-  // expects that to fail.
-`ifdef ARN_FORMAL_REACH
-  always_comb begin
-    if (core_rst_n) begin
-      assert (!(ref_q.running && (ref_q.start != ref_q.change)));
+  // Progress: with the shortest cycle the list has run one whole cycle by
+  // step 89. The time base and the register side are fixed, so this holds
+  // for every trace of that schedule unless the engine stalls, and it shows
+  // that the depth reaches past the start of the list.
+  localparam int REACH_STEP = 89;
+
+  logic [6:0] step_count_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      step_count_q <= 7'd1;
+    end else if (step_count_q != '1) begin
+      step_count_q <= step_count_q + 1'b1;
     end
   end
-`endif
+
+  always_comb begin
+    if (core_rst_n && (step_count_q >= 7'(REACH_STEP)) && (cycle == tns_t'(CYCLE_MIN))) begin
+      assert (ref_q.running && (ref_q.start != ref_q.change));
+    end
+  end
 
 endmodule

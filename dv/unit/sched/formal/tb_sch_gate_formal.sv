@@ -52,9 +52,7 @@ module tb_sch_gate_formal
   localparam int ARRIVE_MAX      = 10;
   localparam int GRANT_MAX       = 3;
   localparam int LEN_MIN         = 60;
-`ifdef ARN_FORMAL_LEN_MAX
-  localparam int LEN_MAX         = `ARN_FORMAL_LEN_MAX;
-`elsif ARN_FORMAL_SHORT_FRAMES
+`ifdef ARN_FORMAL_SHORT_FRAMES
   localparam int LEN_MAX         = 128;
 `else
   localparam int LEN_MAX         = 1500;
@@ -392,26 +390,14 @@ module tb_sch_gate_formal
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       hold_history_q <= '0;
-`ifdef ARN_FORMAL_FIXED_LAGS
-      hold_lag_q     <= free_hold_lag;
-`else
       hold_lag_q     <= 4'(HOLD_LAG_MIN);
-`endif
     end else begin
       hold_history_q <= {hold_history_q[HOLD_LAG_MAX-1:0], sch_mac_hold};
-`ifndef ARN_FORMAL_FIXED_LAGS
       hold_lag_q     <= free_hold_lag;
-`endif
     end
   end
 
   always_comb begin
-`ifdef ARN_FORMAL_FIXED_LAGS
-    if (!core_rst_n) begin
-      assume (free_hold_lag >= 4'(HOLD_LAG_MIN));
-      assume (free_hold_lag <= 4'(HOLD_LAG_MAX));
-    end
-`endif
     if (core_rst_n) begin
       assume (free_hold_lag >= 4'(HOLD_LAG_MIN));
       assume (free_hold_lag <= 4'(HOLD_LAG_MAX));
@@ -566,29 +552,18 @@ module tb_sch_gate_formal
       sent_history_q  <= '0;
       ended_history_q <= '0;
       ended_q         <= '0;
-`ifdef ARN_FORMAL_FIXED_LAGS
-      report_lag_q    <= free_report_lag;
-`else
       report_lag_q    <= '0;
-`endif
     end else begin
       ended_q         <= ended_next;
       ended_history_q <= {ended_history_q[REPORT_LAG_MAX-1:0], ended_next};
       busy_history_q <= {busy_history_q[REPORT_LAG_MAX-1:0], line_next.pmac_open};
       sent_history_q <= {sent_history_q[REPORT_LAG_MAX-1:0],
                          line_next.pmac_open ? line_next.pmac_sent : frame_len_t'(0)};
-`ifndef ARN_FORMAL_FIXED_LAGS
       report_lag_q   <= free_report_lag;
-`endif
     end
   end
 
   always_comb begin
-`ifdef ARN_FORMAL_FIXED_LAGS
-    if (!core_rst_n) begin
-      assume (free_report_lag <= 5'(REPORT_LAG_MAX));
-    end
-`endif
     if (core_rst_n) begin
       assume (free_report_lag <= 5'(REPORT_LAG_MAX));
       assume (free_report_lag <= report_lag_q + 1'b1);
