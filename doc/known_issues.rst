@@ -78,13 +78,14 @@ The following features of the requirements are not built in this release.
   k-induction was tried. Its CRC is replaced by a constant,
   and resets, verify and respond mPackets, a cleared ``TX_ENABLE`` and
   changes of preemption are left out. Its cover reaches one cut only.
-* The covers of the gate proof are left out of ``make formal``. After the
-  latency terms of the harness were derived from its paths, the hold cover
-  (``sched.sched_gate.cover_hold``) reached its scene in step 63 after
-  523 s and then ran past the 10-minute limit while writing its trace, and
-  the express cover (``sched.sched_gate.cover_express``) had not reached its
-  scene by step 42 when it was stopped after 7 minutes. CI therefore shows
-  neither scene reachable.
+* The covers of the gate proof are left out of ``make formal``, and they
+  still do not run within the limit. With the watched class and the senders
+  now fixed in the netlist, the hold cover
+  (``sched.sched_gate.cover_hold``) again reached its scene in step 63 after
+  523 s and was stopped at 10 minutes while writing its trace, and the
+  express cover (``sched.sched_gate.cover_express``) had not reached its
+  scene by step 47 when it was stopped at 10 minutes. Both ran on a machine
+  loaded far beyond its cores. CI therefore shows neither scene reachable.
 * The k-induction task of the receive fragment order proof
   (``mac_rx.mm_rx.prove``) does not finish in 10 minutes, so only its
   bounded task runs, to a depth of 12 cycles. ``abc pdr`` on the same

@@ -1264,15 +1264,18 @@ Task              Depth  Checks                                             Resu
 ``bmc_small``     34     As ``bmc``, with every frame 60 to 128 bytes long, PASS, 90.5 CPU s
                          class 1 watched and only classes 0 to 2 sending,   (285 s wall clock)
                          one on either side of it in priority
-``cover_hold``    80     A preemptable frame of the watched class is cut at @HR@
-                         a hold and stays suspended while its gate is
-                         closed at the pins, with the assumptions of the
-                         next table
-``cover_express`` 60     The last check byte of an express frame of the     @ER@
-                         watched class leaves less than 16 ns before its
-                         close. Only the watched class sends, with frames
-                         of 60 to 64 bytes, every request granted at once,
-                         every frame at the MAC 10 cycles after its request
+``cover_hold``    80     A preemptable frame of the watched class is cut at Reached in step 63
+                         a hold and stays suspended while its gate is       after 523 s, then
+                         closed at the pins, with the assumptions of the    stopped at 10
+                         next table                                         minutes while
+                                                                            writing its trace.
+                                                                            Not run by ``make
+                                                                            formal``
+``cover_express`` 60     The last check byte of an express frame of the     Not reached by
+                         watched class leaves less than 16 ns before its    step 47 in 10
+                         close. Only the watched class sends, with frames   minutes (stopped),
+                         of 60 to 64 bytes, every request granted at once,  not run by
+                         every frame at the MAC 10 cycles after its request ``make formal``
                          and every opening shown without delay
 ================= ====== ================================================== ===================
 
@@ -1344,10 +1347,9 @@ Part                     Model
 List                     Four entries with free gate states and operations.
                          Entries 0 to 2 last 3 or 8 ns, entry 3 the same or
                          0, so every entry is on time (section 5.5)
-Schedule                 Cycle time 21, 30, 42 or 63 ns, extension 0,
-                         length 4.
-                         AdminBaseTime is MIN_LATENCY plus 1,088 ns after the
-                         commit, so the search takes it as it is
+Schedule                 Cycle time 21, 30, 42 or 63 ns, extension 0, length
+                         4. AdminBaseTime is MIN_LATENCY plus 1,088 ns after
+                         the commit, so the search takes it as it is
 Registers                GATE_ENABLED set and ADMIN_GATE free from reset,
                          MIN_LATENCY 16 ns, HOLD_ADVANCE 16 ns, LATENCY_SPREAD
                          and OPEN_LEAD at their reset values
@@ -1356,13 +1358,13 @@ Register side            Eight window writes, each issued in the cycle the
                          register block accepts it: not while the engine is
                          busy or locked, held while it plans
 Time base                Seconds 0, from 1 ms. The time advances by 3 ns a
-                         cycle, the bound of one core period, or by 8 ns while
-                         the next change is more than 32 ns ahead. While
-                         nothing is due within the engine's reach and 8
-                         cycles have passed without a change, a commit or a
-                         write, the time jumps to 24 ns short of the reach
-                         of the next change (its time less MIN_LATENCY,
-                         256 ns and HOLD_ADVANCE). No time step
+                         cycle, the bound of one core period, or by 8 ns
+                         while the next change lies more than 32 ns after
+                         ``E(n)``. While nothing is due within the engine's
+                         reach and 8 cycles have passed without a change, a
+                         commit or a write, the time jumps to 24 ns short of
+                         the reach of the next change (its time less
+                         MIN_LATENCY, 256 ns and HOLD_ADVANCE). No time step
 ======================== =====================================================
 
 The model takes the list's changes in time order at ``E(n) = T(n) +
@@ -1380,11 +1382,11 @@ which fails if the engine stalls and shows that the depth reaches past the
 commit, the bank swap at the start of the list and one whole cycle of it.
 
 The time model and the few interval values are what make the task fit the
-limit. With free intervals of 3 to 18 ns and cycle times of 21 to 63 ns the
-task reached only step 77 in 225 s of wall clock time. The engine compares time only at
-the reach of an entry, its hold time and its own time, so a jump that
-crosses none of these after the engine has settled leaves it in the state
-that the stepped time would. The 8 ns steps still leave it 36 cycles
+limit. With free intervals of 3 to 18 ns and cycle times of 21 to 63 ns a
+trial reached only step 77 in 225 s of wall clock time. The engine compares
+time only at the reach of an entry, its hold time and its own time, so a
+jump that crosses none of these after the engine has settled leaves it in
+the state that the stepped time would. The 8 ns steps still leave it 36 cycles
 between the reach of a change and the change, against about 15 that it
 needs to plan a cycle and pass its entries on. Both are arguments from the
 design and not part of the proof.
@@ -1395,16 +1397,17 @@ formal-sched.sched_gate.engine``.
 ================= ====== ================================================== ===================
 Task              Depth  Checks                                             Result
 ================= ====== ================================================== ===================
-``engine``        90     The properties above and the progress to step 89   @GR@
+``engine``        90     The properties above and the progress to step 89   PASS, 155.8 CPU s
+                                                                            (554 s wall clock)
 ================= ====== ================================================== ===================
 
 The task leaves out a change of a running list (a second commit, the
 shortened and extended cycle, the replacement of a pending change), a base
 time that the search moves, time steps and resynchronisation, a cleared
 GATE_ENABLED, other interval and cycle values, lists longer than four
-entries and every entry index above 3. Those remain with the gate cases of ``make unit-sched``
-and the bound checker of section 10, which checks every gate change of every
-test against the list in force.
+entries and every entry index above 3. Those remain with the gate cases of
+``make unit-sched`` and with ``a_change_at_entry`` in the gate checker, which
+checks every gate change of every test against the list in force.
 
 
 11 Latency Bounds of Reserved Streams
