@@ -46,21 +46,22 @@ The following features of the requirements are not built in this release.
   bounded at 31 cycles and reaches neither buffer exhaustion nor a fill and
   drain of all 16 cells (section 4.4).
 * The gate compliance proof (Egress Scheduler, section 10.1) is bounded at
-  27 cycles from reset (``bmc``, all traffic free) and at 30 cycles
+  27 cycles from reset (``bmc``, all traffic free) and at 34 cycles
   (``bmc_small``, frames of 60 to 128 bytes), which covers only the first
   cycles of line traffic. The requirement asks for a depth that follows one
   longest frame of the harness and one whole gate cycle, about 85 cycles
   with frames of 128 bytes, or an unbounded proof. Neither is met. Since
-  the guard band became part of the byte property each step is slower, and
-  ``bmc`` was cut from 29 to 27 cycles to fit the five-minute limit. A trial with frames of 60 to 64 bytes, lags fixed
-  for each trace and transitions at most 50 cycles apart reached only step 33
-  in 279 s of wall clock time on the loaded machine, so small frames and a short gate cycle alone do not
-  get there. No k-induction was tried. In the proof every other class is
+  the guard band became part of the byte property every step is slower,
+  and ``bmc`` was cut from 29 to 27 cycles to fit the five-minute limit. A
+  trial with frames of 60 to 64 bytes, lags fixed for each trace and
+  transitions at most 50 cycles apart reached only step 33 in 279 s of
+  wall clock time, so small frames and a short gate cycle alone do not get
+  there. No k-induction was tried. In the proof every other class is
   always open and every class is strict, and ``bmc_small`` watches class 1
   with only classes 0 to 2 sending. The express half of the byte property
-  is proved only there, because express bytes leave no trace at the
-  scheduler's ports. The bound checkers check the fit of an express frame
-  at its pick instead.
+  is proved only by the harness, because express bytes leave no trace at
+  the scheduler's ports. The bound checkers check the fit of an express
+  frame at its pick instead.
 * The gate engine proof (Egress Scheduler, section 10.2) runs one list of
   four entries through its commit and its start, with entries of 3 or 8 ns
   and cycle times of 21, 30, 42 or 63 ns, on a time base that jumps or runs

@@ -148,32 +148,32 @@ module arn_sch_gate_checker
   localparam int     STEP_HOLD = 2;
   localparam longint LATEST    = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  class_mask_t admin_gates_q    [ENTRIES];
-  longint      admin_interval_q [ENTRIES];
-  class_mask_t list_gates_q     [2][ENTRIES];
-  longint      list_offset_q    [2][ENTRIES];
-  longint      list_base_q      [2];
-  longint      list_cycle_q     [2];
-  int          list_length_q    [2];
-  logic        list_valid_q     [2];
-  logic        run_q;                                      // slot of the list in force
-  longint      change_q;
-  logic        write_wait_q;
+  class_mask_t  admin_gates_q    [ENTRIES];
+  longint       admin_interval_q [ENTRIES];
+  class_mask_t  list_gates_q     [2][ENTRIES];
+  longint       list_offset_q    [2][ENTRIES];
+  longint       list_base_q      [2];
+  longint       list_cycle_q     [2];
+  int           list_length_q    [2];
+  logic         list_valid_q     [2];
+  logic         run_q;                                      // slot of the list in force
+  longint       change_q;
+  logic         write_wait_q;
   entry_index_t write_index_q;
-  logic        write_word_q;
-  ns_t         write_data_q;
-  longint      now_ns;
-  longint      now_q1;
-  longint      now_q2;
-  class_mask_t states_q;
-  logic        running_q1;
-  logic        pending_q1;
-  logic        enabled_q1;
-  logic [1:0]  step_hold_q;
-  logic        change_checked_q;
-  logic        change_found_q;
-  logic        grid_checked_q;
-  logic        grid_found_q;
+  logic         write_word_q;
+  ns_t          write_data_q;
+  longint       now_ns;
+  longint       now_q1;
+  longint       now_q2;
+  class_mask_t  states_q;
+  logic         running_q1;
+  logic         pending_q1;
+  logic         enabled_q1;
+  logic [1:0]   step_hold_q;
+  logic         change_checked_q;
+  logic         change_found_q;
+  logic         grid_checked_q;
+  logic         grid_found_q;
 
   assign now_ns = longint'(tb_ptp_time.sec) * longint'(NS_PER_SEC) + longint'(tb_ptp_time.ns);
 
