@@ -85,8 +85,8 @@ The following features of the requirements are not built in this release.
   (``sched.sched_gate.cover_hold``) again reached its scene in step 63 after
   523 s and was stopped at 10 minutes while writing its trace, and the
   express cover (``sched.sched_gate.cover_express``) had not reached its
-  scene by step 47 when it was stopped at 10 minutes. Both ran on a machine
-  loaded far beyond its cores. CI therefore shows neither scene reachable.
+  scene by step 47 when it was stopped at 10 minutes. Both ran on a shared
+  machine under heavy load. CI therefore shows neither scene reachable.
 * The k-induction task of the receive fragment order proof
   (``mac_rx.mm_rx.prove``) does not finish in 10 minutes, so only its
   bounded task runs, to a depth of 12 cycles. ``abc pdr`` on the same

@@ -1350,9 +1350,10 @@ List                     Four entries with free gate states and operations.
 Schedule                 Cycle time 21, 30, 42 or 63 ns, extension 0, length
                          4. AdminBaseTime is MIN_LATENCY plus 1,088 ns after
                          the commit, so the search takes it as it is
-Registers                GATE_ENABLED set and ADMIN_GATE free from reset,
-                         MIN_LATENCY 16 ns, HOLD_ADVANCE 16 ns, LATENCY_SPREAD
-                         and OPEN_LEAD at their reset values
+Registers                GATE_ENABLED set and ADMIN_GATE free from reset.
+                         MIN_LATENCY and HOLD_ADVANCE 16 ns, below their
+                         reset values to shorten the reach of the prefetch.
+                         LATENCY_SPREAD and OPEN_LEAD at their reset values
 Register side            Eight window writes, each issued in the cycle the
                          one before is done, then CONFIG_CHANGE as the
                          register block accepts it: not while the engine is
