@@ -233,13 +233,16 @@ coverage-report:
 # -----------------------------------------------------------------------------
 # Formal: every task of every SymbiYosys file under dv/unit/*/formal
 # -----------------------------------------------------------------------------
-# Every task is sized to finish in about five minutes on one core, and one
-# that runs past FORMAL_TIMEOUT fails. An undecided or failed task fails.
+# Every task is sized to finish in about five minutes of CPU time on one
+# core, and one that runs past FORMAL_TIMEOUT seconds of wall time fails. The
+# limit leaves room for a machine whose cores are all busy, where the longest
+# task (sched.sched_gate.engine, 156 CPU seconds) took 554 s. An undecided or
+# failed task fails.
 # FORMAL_SKIP lists tasks that are not run, each with its reason in the
 # known-issues list.
 FORMAL_SKIP    := async_fifo.async_fifo.prove_pdr async_fifo.async_fifo.cover \
                   sched.sched_gate.cover_hold sched.sched_gate.cover_express
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_FILES   := $(sort $(wildcard dv/unit/*/formal/*.sby))
 sby_tasks       = $(shell awk '/^\[/ {keep = ($$0 == "[tasks]"); next} keep && NF {print $$1}' $(1))
 FORMAL_ALL     := $(foreach f,$(FORMAL_FILES),\

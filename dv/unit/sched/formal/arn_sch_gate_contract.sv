@@ -86,7 +86,7 @@ module arn_sch_gate
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
-      watch_class <= tb_sch_gate_formal.free_watch_class;
+      watch_class <= tb_sch_gate_formal.watch_choice;
     end
   end
 
