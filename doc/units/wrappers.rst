@@ -364,7 +364,7 @@ run of each make target on a machine shared with other jobs. ``make formal``
 runs the proof at ``DEPTH`` 2, which leaves out pointers of more than one
 address bit and the wrap of a larger FIFO. The other two tasks take longer
 than the five minutes allowed to a task there and run only by their own
-targets, with ``FORMAL_TIMEOUT`` set above its default of 600 s.
+targets, with ``FORMAL_TIMEOUT`` set above its default of 900 s.
 
 ====================================================== ====== ==============================================
 Make target                                            Words  Result
