@@ -58,8 +58,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # both models run side by side at a load of about 40.
 ALIAS_LIMITS   := -CFLAGS --param=sccvn-max-alias-queries-per-access=64 \
                   -CFLAGS --param=dse-max-alias-queries-per-store=32
-MODEL_OPT      := -MAKEFLAGS OPT_FAST=-O1 $(ALIAS_LIMITS)
-TOP_OPT        := $(MODEL_OPT) -MAKEFLAGS OPT_GLOBAL=-O3
+TOP_OPT        := OPT_FAST=-O1 OPT_GLOBAL=-O3
 
 # Unit models are compiled by scripts/unit_model.sh, which puts the files
 # that hold only testbench initial processes at -O0 and the design code at
@@ -193,6 +192,19 @@ top: $(addprefix top-,$(TOP_TESTS))
 TOP_JOBS   ?= 2
 TOP_GROUPS := --output-groups 8
 
+# The test packages hold the sequences of the tests, which run once, and
+# dv/scripts/top_model.sh compiles their classes at -O0. Verilator had put
+# them into one group with the testbench and part of the design, which took
+# 152 CPU seconds at -O1 and was the last file of make top-build-default to
+# finish. The rest of that group took 51 and the test classes 41 at -O0.
+# Six default tests (smoke, rx_errors, cpu_stream, mm_mixed, gate_timing and
+# line_rate) simulated in 197.2 against 194.1 CPU seconds, run side by side
+# at a load of about 40 and within the spread of a single test.
+TOP_TEST_PACKAGES := arn_tb_tests_pkg arn_tb_stream_tests_pkg arn_tb_gate_tests_pkg \
+                     arn_tb_isolation_pkg arn_tb_limits_tests_pkg arn_tb_preempt_tests_pkg \
+                     arn_tb_cover_tests_pkg
+TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
+
 top-build-%:
 	@if $(call model_fresh,top-build-$*,build/top/$*/arn_tb,rtl dv/tb dv/model dv/scripts include); then \
 	  echo "top-build-$* is up to date"; \
@@ -200,9 +212,11 @@ top-build-%:
 	  mkdir -p build/top/$*/regs; \
 	  $(CHECK) top-build-$* -- bash -c "python3 dv/scripts/regs_header.py \
 	    --header include/arn_regs.h --out build/top/$*/regs && \
-	    $(VERILATOR_RUN) -j $(TOP_JOBS) $(TOP_OPT) $(TOP_GROUPS) --top-module arn_tb_top $(call vdefs,$*) \
+	    dv/scripts/top_model.sh build/top/$* Varn_tb_top '$(TOP_TEST_PACKAGES)' -- \
+	    $(TOP_VERILATOR) -j $(TOP_JOBS) $(TOP_GROUPS) --top-module arn_tb_top $(call vdefs,$*) \
 	    dv/tb/arn_tb.vlt -F $(RTL_F) -F $(CHECKERS_F) -f dv/tb/tb.f \
-	    +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb"; \
+	    +define+ARN_TB_REGS_TABLE +incdir+build/top/$*/regs --Mdir build/top/$* -o arn_tb \
+	    -- -j $(TOP_JOBS) $(TOP_OPT)"; \
 	fi
 
 # a run passes when the testbench and the independent pcap decode both pass
