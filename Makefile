@@ -199,7 +199,9 @@ TOP_GROUPS := --output-groups 8
 # finish. The rest of that group took 51 and the test classes 41 at -O0.
 # Six default tests (smoke, rx_errors, cpu_stream, mm_mixed, gate_timing and
 # line_rate) simulated in 197.2 against 194.1 CPU seconds, run side by side
-# at a load of about 40 and within the spread of a single test.
+# at a load of about 40 and within the spread of a single test. With the
+# test classes at -O0, make top-build-large took 806 CPU seconds (three jobs,
+# load about 30), of which the test classes took 38.
 TOP_TEST_PACKAGES := arn_tb_tests_pkg arn_tb_stream_tests_pkg arn_tb_gate_tests_pkg \
                      arn_tb_isolation_pkg arn_tb_limits_tests_pkg arn_tb_preempt_tests_pkg \
                      arn_tb_cover_tests_pkg
