@@ -252,19 +252,25 @@ module arn_bm_reader
   // ---------------------------------------------------------------------------
   // Service order
   // ---------------------------------------------------------------------------
-  // The port channel with the most room left wins, lower index on a tie. The
-  // room metrics are compared pairwise a cycle ahead and the order registered,
-  // so a pick uses the metrics of the previous cycle. The order only ranks
-  // channels that pass the room test of the current cycle.
+  // The port channel with the most room left wins. Ties go to the first
+  // channel at or after the one that follows the last port channel served,
+  // so idle ports, which all show the same room, take turns. The room metrics
+  // are compared pairwise a cycle ahead and the order registered, so a pick
+  // uses the metrics and the turn of the previous cycle. The order only
+  // ranks channels that pass the room test of the current cycle.
   metric_t                                               metric [NUM_PORT_CHANNELS];
   logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
+  chan_t                                                 turn_q;
+  logic    [NUM_PORT_CHANNELS-1:0]                       before_turn;
 
   always_comb begin
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
-      metric[c] = metric_t'({1'b0, tx_free_q[c]}) - metric_t'({1'b0, pending_q[c]});
+      metric[c]      = metric_t'({1'b0, tx_free_q[c]}) - metric_t'({1'b0, pending_q[c]});
+      before_turn[c] = chan_t'(c) < turn_q;
     end
   end
 
+  // On a tie the lower channel goes first unless the turn lies between them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
@@ -276,9 +282,11 @@ module arn_bm_reader
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
         for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
           if (i < j) begin
-            ahead_q[i][j] <= metric[i] >= metric[j];
+            ahead_q[i][j] <= (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && !(before_turn[i] && !before_turn[j]));
           end else if (i > j) begin
-            ahead_q[i][j] <= metric[i] > metric[j];
+            ahead_q[i][j] <= (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && before_turn[j] && !before_turn[i]);
           end else begin
             ahead_q[i][j] <= 1'b1;
           end
@@ -334,6 +342,17 @@ module arn_bm_reader
         cpu_wait_q <= '0;
       end else if (cpu_work && !cpu_urgent) begin
         cpu_wait_q <= cpu_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Turn for ties
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      if (port_valid && !pick_cpu) begin
+        turn_q <= (port_pick == chan_t'(NUM_PORT_CHANNELS - 1)) ? '0 : port_pick + 1'b1;
       end
     end
   end
