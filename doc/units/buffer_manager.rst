@@ -451,9 +451,11 @@ frame, with ``delta`` of +4 for ``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for
 ``RTAG_INSERT`` and -6 for ``RTAG_STRIP``.
 
 Among the eligible port channels the one with the largest ``tx_free - pending``
-is served, the lower channel number on a tie. The channels are compared
-pairwise and the order is registered, so a choice ranks them by the values of
-the previous cycle, while the eligibility tests use the current ones. The CPU
+is served. A tie goes to the first channel at or after the one that follows
+the last port channel served, wrapping round, so ports whose FIFOs show the
+same room take turns. The channels are compared pairwise and the order is
+registered, so a choice ranks them by the values and the turn of the previous
+cycle, while the eligibility tests use the current ones. The CPU
 channel is served when no port channel is eligible, and ahead of the port
 channels when it has waited 31 cycles with a job and room since it was last served. It therefore gets at least
 one read in every 32 cycles while it has a job and room, delayed only while a
