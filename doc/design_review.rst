@@ -466,3 +466,17 @@ listed in the following table.
        ``make formal-bm.bm_owner.bmc_place`` (depth 30) and
        ``make formal-bm.bm_alloc.bmc`` (depth 29). ``unit-bm`` runs the
        checker in every phase.
+   * - BM-5
+     - With twelve ports above the core limit the reads fall behind the
+       writes, and the reader's ranking gave every tie to the lower channel,
+       so the highest ports waited longest. In ``top-large.port_overload``
+       at 69 bytes the median frame latency of ports 10 and 11 was 1.0 us
+       against 0.5 us on ports 0 to 7.
+     - medium
+     - A tie goes to the first channel at or after the one that follows the
+       last port channel served (Arnhem-TSN Buffer Manager, section 5).
+     - ``unit-bm`` phase ``tie turns``: every port channel saturated with
+       equal room, each one's words against the mean (fails, known-issues
+       list). ``make top-large.port_overload``: the median latency of a
+       69-byte frame is 532 to 590 ns on every port, and the test still
+       fails on its per-port floors (known-issues list).

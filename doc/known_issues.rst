@@ -16,12 +16,21 @@ listed in the following table.
    * - Test
      - Reason
    * - ``top-large-port_scaling``
-     - No frame of the learning burst is lost and the 69-byte phase passes.
-       In the 1,518-byte phase, ports 0 and 7 to 11 carry 89.2 to 91.5% of
-       the line against a floor of 92.4% (99% of the 93.3% offered). The
-       loss is on the egress side, and its cause is not located (suspects
-       are ``FRAME_PORT_LIMIT`` at twelve ports, ties to the lower channel
-       in the reader's ranking, and the scheduler's selection lead).
+     - No frame is lost and the 69-byte phase passes. In the 1,518-byte
+       phase, ports 0 and 7 to 11 carry 90.4 to 91.1% of the line, less
+       store and forward, against a floor of 92.4% (99% of the 93.3%
+       offered). The shortfall lies in the windows that the test measures.
+       Ports 0 to 5 send their frame to the CPU first, so their rounds run
+       one frame interval (1.3 us) behind those of ports 6 to 11, and the
+       first directed CPU frame reaches port 0 about 1.3 us before its
+       first 1,518-byte frame. The windows of ports 7 to 11 therefore begin
+       with a frame from ports 6 to 10 and end with one from ports 0 to 4,
+       and the window of port 0 begins with the directed frame, so each
+       spans one frame interval more than the 41 frames that it holds. The
+       recorded ingress frames replayed through a switch of constant
+       latency (1,473 ns) give 90.9 to 91.3% on the same ports, so the
+       floor cannot be met with this stimulus by any design (``make
+       top-large.port_scaling``, with the capture files of the run).
    * - ``formal-async_fifo.async_fifo.prove_depth_2``
      - The FIFO proof at a depth of two words finds the read side showing a
        level of three words while two are held, one edge after the write
@@ -29,13 +38,37 @@ listed in the following table.
        assertion holds at four words. Whether the fault is in the FIFO at
        this depth or in the harness is not located.
    * - ``top-large-port_overload``
-     - Every missing copy is a counted receive loss, and nothing is refused
-       at admission, so the shortfall is on the write side. Ports below 98%
-       of the per-size limit of the Buffer Manager document (section 5.1)
-       are ports 6, 10 and 11 with 69 bytes (85.7 to 86.7% against 87.2%)
-       and ports 0 and 3 to 11 with 1,518 bytes (86.6 to 93.3% against
-       94.2%). A turn-pointer ingress arbiter gave equal grants but lost
-       more frames at 1,518 bytes and was not kept.
+     - The write path shares evenly (``make top-large.port_overload``, with
+       a count of the arbiter's grants bound in a build of the same RTL). At
+       69 bytes every port delivers 270 or 271 of its 300 frames (limit
+       89.0%) and the ingress arbiter grants every port channel between 812
+       and 815 words, with 11 cycles in the phase where a word was waiting
+       and none was granted. At 1,518 bytes
+       the grants are 27 to 30 frames a port, with 26 such cycles. Every
+       missing copy is a frame refused whole at its SFD by the receive
+       FIFO, and nothing is refused at admission. The reads keep pace, and
+       the median latency of a 69-byte frame is 532 to 590 ns on every
+       port. The figures are taken at
+       the egress ports, where ports 5, 9 and 11 with 69 bytes carry 86.4
+       to 87.0% against 87.2% (98% of the per-size limit of the Buffer
+       Manager document, section 5.1), and ports 1 to 4 and 11 with 1,518
+       bytes carry 87.5 to 92.8% against 94.2%. The losses of each port
+       recur every nine rounds at 69 bytes, in step across groups of four
+       ports, and the rotating permutation of the test maps them onto the
+       egress ports unevenly (261 to 279 frames of 300). The recorded
+       frames replayed with a constant latency give 87.0 to 93.0%. At
+       1,518 bytes one frame is 3.3% of the 30-frame window of a port,
+       while the limit of 96.1% needs about 14 of the 360 frames lost, so a
+       port passes only with at most one loss inside its window. A model
+       with the losses of every port evenly spaced at random phases misses
+       the floor on some egress port in all of 2,000 trials.
+   * - ``unit-bm``
+     - The phase ``tie turns`` fails. With every transmit FIFO drained a
+       word a cycle and all queues opened at once, the port channels that
+       held a job in at least 99% of the 10,000-cycle window read between
+       12 and 1,214 words each, against a floor of 95% of their mean. The
+       cause, in the reader or in the job and room model of the testbench,
+       is not located. The phases before it pass.
 
 2 Features not yet built
 ========================

@@ -29,6 +29,8 @@ module tb_bm;
   localparam int WATCHDOG       = 2_000_000;
   localparam int CPU_SHARE      = 32;
   localparam int CPU_GAP_BOUND  = CPU_SHARE + 4;
+  // tie turns case: least words of a port channel, in percent of the mean
+  localparam int TURN_FLOOR     = 95;
   localparam int LIMIT_RESET    = 10;
   // overload case: every port line takes a word every LINE_PERIOD cycles
   // while it sends, which needs more reads than one a cycle, and the reader
@@ -228,6 +230,10 @@ module tb_bm;
   int          frees_last_step;
   int          next_record_step;
   bit          cpu_watch;
+  bit          turn_watch;
+  int          turn_steps;
+  int          turn_words [NUM_CHANNELS];
+  int          turn_held [NUM_CHANNELS];
   int          cpu_gap;
   int          cpu_gap_max;
   int          cpu_words;
@@ -887,6 +893,16 @@ module tb_bm;
     if (bm_edit_valid && int'(bm_edit_word.channel) != CPU_CHANNEL) port_words++;
   endtask
 
+  // Words per channel, and cycles in which the channel held a job
+  task automatic watch_turns();
+    if (!turn_watch) return;
+    turn_steps++;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (u_dut.u_reader.job_valid[c]) turn_held[c]++;
+    end
+    if (bm_edit_valid) turn_words[int'(bm_edit_word.channel)]++;
+  endtask
+
   task automatic check_done();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       copy_c copy;
@@ -1080,6 +1096,7 @@ module tb_bm;
       if (u_dut.rd_stack_push) check_free(u_dut.rd_stack_cell, 1'b1);
       check_word();
       watch_cpu();
+      watch_turns();
       check_done();
       // a count set and a decrement on one reference count bank
       if (u_dut.u_refcount.adm_ref_valid && u_dut.u_refcount.op_valid
@@ -1481,6 +1498,10 @@ module tb_bm;
     run_busy_port();
     check_quiet("busy port");
 
+    // port channels of equal room taking turns
+    run_tie_turns();
+    check_quiet("tie turns");
+
     $display("reference counts: a set met a waiting decrement on its bank %0d times",
              count_set_meets);
     if (count_set_meets == 0) fail("no count set met a decrement on one bank");
@@ -1681,6 +1702,75 @@ module tb_bm;
     for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
     drain("busy port");
     reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tie turns
+  // ---------------------------------------------------------------------------
+  // Long frames to every port wait on closed queues, then all open at once.
+  // The transmit FIFOs drain a word a cycle, so the port channels show the
+  // same room whenever their own reads have reached the editor, and the
+  // reader breaks the ties by its turn (Buffer Manager, section 5). Every
+  // port channel that held a job in all but one percent of the window must
+  // get at least TURN_FLOOR percent of the mean words of those channels.
+  task automatic run_tie_turns();
+    int start_step;
+    int port_backlog;
+    int window;
+    int busy;
+    int total;
+    int least;
+    int most;
+    mode = MODE_CPU;
+    default_controls();
+    discard_percent = 0;
+    job_percent     = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+    frames_refused = 0;
+    writes_on = 1'b1;
+    while (cpu_copies_waiting() < 16 && !(frames_refused > 0 && cpu_copies_waiting() >= 4)) begin
+      run_steps(100);
+      if (step > WATCHDOG / 2) fail("tie turns: frames never admitted");
+    end
+    writes_on = 1'b0;
+    while (!writes_idle() || ready_records.size() != 0 || record_pipe.size() != 0) run_steps(1);
+    port_backlog = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q / NUM_CLASSES == CPU_PORT) continue;
+      foreach (queue_copies[q][i]) port_backlog += queue_copies[q][i].frame.ncells;
+    end
+    window = (port_backlog / 2 < 10000) ? port_backlog / 2 : 10000;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      turn_words[c] = 0;
+      turn_held[c]  = 0;
+    end
+    turn_steps = 0;
+    turn_watch = 1'b1;
+    start_step = step;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+    run_steps(window);
+    turn_watch = 1'b0;
+    busy  = 0;
+    total = 0;
+    least = -1;
+    most  = 0;
+    for (int c = 0; c < CPU_CHANNEL; c++) begin
+      if (turn_held[c] * 100 < turn_steps * 99) continue;
+      busy++;
+      total += turn_words[c];
+      if (least < 0 || turn_words[c] < least) least = turn_words[c];
+      if (turn_words[c] > most) most = turn_words[c];
+    end
+    $display("tie turns: %0d port channels held jobs throughout and read %0d words in %0d cycles, %0d to %0d each",
+             busy, total, step - start_step, least, most);
+    $display("tie turns: words %p, cycles with a job %p", turn_words, turn_held);
+    if (busy < NUM_PORTS) fail("tie turns: fewer port channels than ports held jobs throughout");
+    if (least * busy * 100 < total * TURN_FLOOR) begin
+      fail($sformatf("tie turns: a port channel got %0d words, below %0d%% of the mean",
+                     least, TURN_FLOOR));
+    end
+    drain("tie turns");
   endtask
 
   // ---------------------------------------------------------------------------
