@@ -475,8 +475,9 @@ listed in the following table.
      - medium
      - A tie goes to the first channel at or after the one that follows the
        last port channel served (Arnhem-TSN Buffer Manager, section 5).
-     - ``unit-bm`` phase ``tie turns``: every port channel saturated with
-       equal room, each one's words against the mean (fails, known-issues
-       list). ``make top-large.port_overload``: the median latency of a
+     - ``unit-bm`` phase ``tie turns`` (with ``+tie_turns``): every port
+       channel saturated with equal room, 9,635 words read in 10,000 cycles
+       against 6,633 with ties to the lower channel. The phase still fails
+       on the spread between channels (known-issues list). ``make top-large.port_overload``: the median latency of a
        69-byte frame is 532 to 590 ns on every port, and the test still
        fails on its per-port floors (known-issues list).
