@@ -41,27 +41,26 @@ listed in the following table.
      - The write path shares evenly (``make top-large.port_overload``, with
        a count of the arbiter's grants bound in a build of the same RTL). At
        69 bytes every port delivers 270 or 271 of its 300 frames (limit
-       89.0%) and the ingress arbiter grants every port channel between 812
-       and 815 words, with 11 cycles in the phase where a word was waiting
-       and none was granted. At 1,518 bytes
-       the grants are 27 to 30 frames a port, with 26 such cycles. Every
-       missing copy is a frame refused whole at its SFD by the receive
-       FIFO, and nothing is refused at admission. The reads keep pace, and
-       the median latency of a 69-byte frame is 532 to 590 ns on every
-       port. The figures are taken at
-       the egress ports, where ports 5, 9 and 11 with 69 bytes carry 86.4
-       to 87.0% against 87.2% (98% of the per-size limit of the Buffer
-       Manager document, section 5.1), and ports 1 to 4 and 11 with 1,518
-       bytes carry 87.5 to 92.8% against 94.2%. The losses of each port
-       recur every nine rounds at 69 bytes, in step across groups of four
-       ports, and the rotating permutation of the test maps them onto the
-       egress ports unevenly (261 to 279 frames of 300). The recorded
+       89.0%), and the ingress arbiter grants every port channel between
+       812 and 815 words, with 11 cycles in the phase in which a word was
+       waiting and none was granted. At 1,518 bytes the grants are 27 to 30
+       frames a port, with 26 such cycles. Every missing copy is a frame
+       refused whole at its SFD by the receive FIFO, and nothing is refused
+       at admission. The reads keep pace, and the median latency of a
+       69-byte frame is 532 to 590 ns on every port. The figures of the
+       test are taken at the egress ports. With 69 bytes ports 5, 9 and 11
+       carry 86.4 to 87.0% against 87.2% (98% of the per-size limit of
+       Arnhem-TSN Buffer Manager, section 5.1), and with 1,518 bytes ports
+       1 to 4 and 11 carry 87.5 to 92.8% against 94.2%. The losses of each
+       port recur every nine rounds at 69 bytes, in step across groups of
+       four ports, and the rotating permutation of the test maps them onto
+       the egress ports unevenly (261 to 279 frames of 300). The recorded
        frames replayed with a constant latency give 87.0 to 93.0%. At
        1,518 bytes one frame is 3.3% of the 30-frame window of a port,
        while the limit of 96.1% needs about 14 of the 360 frames lost, so a
-       port passes only with at most one loss inside its window. A model
-       with the losses of every port evenly spaced at random phases misses
-       the floor on some egress port in all of 2,000 trials.
+       port passes only with at most one loss inside its window. A model of
+       the egress windows, with the losses of every port evenly spaced at
+       random phases, misses the floor on some port in all of 2,000 trials.
    * - Phase ``tie turns`` of the buffer manager unit testbench
      - The phase runs only with ``+tie_turns`` (``build/unit/bm/Vtb_bm
        +tie_turns`` after ``make unit-bm``), because as the last phase of
