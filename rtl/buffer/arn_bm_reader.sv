@@ -260,13 +260,13 @@ module arn_bm_reader
   // ranks channels that pass the room test of the current cycle.
   metric_t                                               metric [NUM_PORT_CHANNELS];
   logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
-  chan_t                                                 turn_q;
+  chan_t                                                 last_port_q;
   logic    [NUM_PORT_CHANNELS-1:0]                       before_turn;
 
   always_comb begin
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
       metric[c]      = metric_t'({1'b0, tx_free_q[c]}) - metric_t'({1'b0, pending_q[c]});
-      before_turn[c] = chan_t'(c) < turn_q;
+      before_turn[c] = chan_t'(c) <= last_port_q;
     end
   end
 
@@ -349,10 +349,10 @@ module arn_bm_reader
   // Turn for ties
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_q <= '0;
+      last_port_q <= chan_t'(NUM_PORT_CHANNELS - 1);
     end else begin
       if (port_valid && !pick_cpu) begin
-        turn_q <= (port_pick == chan_t'(NUM_PORT_CHANNELS - 1)) ? '0 : port_pick + 1'b1;
+        last_port_q <= port_pick;
       end
     end
   end
