@@ -134,9 +134,9 @@ elab-%:
 # -----------------------------------------------------------------------------
 test: unit top
 
-unit: $(addprefix unit-,$(UNIT_TESTS))
+unit: $(addprefix unit-,$(UNIT_TESTS)) unit-bm-tie_turns
 
-.PHONY: $(addprefix unit-,$(UNIT_TESTS)) $(addprefix unit-build-,$(UNIT_TESTS)) $(UNIT_CASES)
+.PHONY: $(addprefix unit-,$(UNIT_TESTS)) $(addprefix unit-build-,$(UNIT_TESTS)) $(UNIT_CASES) unit-bm-tie_turns
 
 $(addprefix unit-build-,$(UNIT_TESTS)): unit-build-%:
 	@if $(call model_fresh,unit-$*-build,build/unit/$*/Vtb_$*,rtl dv/unit); then \
@@ -169,6 +169,17 @@ $(UNIT_CASES): unit-%: unit-build-$$(firstword $$(subst ., ,$$*))
 	fi
 
 $(addprefix unit-,$(UNIT_SPLIT)): unit-%: $$(addprefix unit-$$*.,$$(call unit_cases,$$*))
+
+# The tie-turns phase of the buffer manager runs as a check of its own, on the
+# unit's model, so that its known failure does not count as a kill for the
+# unit's mutant rows. Its coverage is not merged.
+unit-bm-tie_turns: unit-build-bm
+	@if [ -f build/results/unit-bm-build.pass ]; then \
+	  $(CHECK) unit-bm-tie_turns --sim -- build/unit/bm/Vtb_bm $(SIM_ARGS) +tie_turns \
+	    +verilator+coverage+file+build/logs/unit-bm-tie_turns.dat; \
+	else \
+	  $(CHECK) unit-bm-tie_turns --sim -- false; \
+	fi
 
 # top-level tests: dv/tb/tests.txt holds "<build> <test>" per line
 TOP_TESTS  := $(shell [ -f dv/tb/tests.txt ] && awk '!/^\#/ && NF == 2 {print $$1"."$$2}' dv/tb/tests.txt)

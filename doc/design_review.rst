@@ -478,3 +478,18 @@ listed in the following table.
        ``make formal-bm.bm_alloc.bmc`` (depth 17) and ``make
        formal-bm.bm_owner.cover`` (exhaustion, discard during a read, fill
        and drain). ``unit-bm`` and every top-level test run the checker.
+   * - BM-5
+     - With twelve ports above the core limit the reads fall behind the
+       writes, and the reader's ranking gave every tie to the lower channel,
+       so the highest ports waited longest. In ``top-large.port_overload``
+       at 69 bytes the median frame latency of ports 10 and 11 was 1.0 us
+       against 0.5 us on ports 0 to 7.
+     - medium
+     - A tie goes to the first channel at or after the one that follows the
+       last port channel served (Arnhem-TSN Buffer Manager, section 5).
+     - ``make unit-bm.tie_turns``: every port
+       channel saturated with equal room, 9,635 words read in 10,000 cycles
+       against 6,633 with ties to the lower channel. The phase still fails
+       on the spread between channels (known-issues list). ``make top-large.port_overload``: the median latency of a
+       69-byte frame is 532 to 590 ns on every port, and the test still
+       fails on its per-port floors (known-issues list).
