@@ -35,7 +35,8 @@ for param in "${params[@]}"; do
   variant=${variant}_${param//[^A-Za-z0-9]/}
 done
 
-work=$out/$unit.$variant
+mkdir -p "$out"
+work=$(cd "$out" && pwd)/$unit.$variant
 mkdir -p "$work"
 rm -rf "$work/tree"
 mkdir -p "$work/tree"
