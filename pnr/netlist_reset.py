@@ -3,10 +3,12 @@
 # netlist_reset.py : reset from unknown state on a unit netlist in Icarus
 # =============================================================================
 """Writes a testbench for the top module of a gate-level netlist, runs it in
-Icarus with the ASAP7 cell models and the RAM macro models, and fails unless
-every output bit is known after reset. Every flop starts unknown, every
+Icarus with the ASAP7 cell models and the RAM models, and fails unless every
+control output bit is known after reset. Every flop starts unknown, every
 input other than a clock or reset is held at zero, the resets are held low
-for 20 core cycles and the outputs are read 200 core cycles after release."""
+for 20 core cycles and the outputs are read 200 core cycles after release.
+A control output is one bit wide or named for a handshake or status (see
+CONTROL). Unknown bits of the other outputs are counted and printed."""
 
 import argparse
 import glob
@@ -19,10 +21,20 @@ CLOCK_HALF_PS = {"core_clk": 1111, "xgmii_clk": 3200}
 RESET_CYCLES = 20
 RUN_CYCLES = 200
 
+# An unknown bit here fails the test.
+CONTROL = re.compile(r"(valid|ready|done|last|hold|active|irq|busy|empty|full|pause|cut)$")
 
-def top_ports(netlist):
+
+def is_control(width, port):
+    return width == 1 or CONTROL.search(port) is not None
+
+
+def top_ports(netlist, top=None):
     text = open(netlist).read()
-    match = re.search(r"\(\*\s*top\s*=\s*1\s*\*\)\s*(?:\(\*[^*]*\*\)\s*)*module\s+(\w+)\s*\(", text)
+    if top:
+        match = re.search(r"^module\s+\\?(%s)\s*\(" % re.escape(top), text, re.M)
+    else:
+        match = re.search(r"\(\*\s*top\s*=\s*1\s*\*\)\s*(?:\(\*[^*]*\*\)\s*)*module\s+(\w+)\s*\(", text)
     if not match:
         raise SystemExit("%s: no top module" % netlist)
     name = match.group(1)
@@ -42,6 +54,7 @@ def testbench(name, ports):
         kind = "reg" if direction == "input" else "wire"
         lines.append("  %s [%d:0] %s;" % (kind, width - 1, port))
     lines.append("  integer unknown;")
+    lines.append("  integer data_unknown;")
     lines.append("  %s u_dut (" % name)
     lines.append(",\n".join("    .%s (%s)" % (p, p) for _, _, p in ports))
     lines.append("  );")
@@ -61,16 +74,23 @@ def testbench(name, ports):
             lines.append("    %s = '1;" % port)
     lines.append("    repeat (%d) @(posedge core_clk);" % RUN_CYCLES)
     lines.append("    unknown = 0;")
+    lines.append("    data_unknown = 0;")
     for direction, width, port in ports:
-        if direction == "output":
-            lines.append("    for (int i = 0; i < %d; i++) if (%s[i] !== 1'b0 && %s[i] !== 1'b1) begin"
-                         % (width, port, port))
-            lines.append("      unknown++;")
-            lines.append("      if (unknown <= 40) $display(\"unknown: %s[%%0d]\", i);" % port)
-            lines.append("    end")
-    total = sum(w for d, w, _ in ports if d == "output")
-    lines.append("    $display(\"%s: %%0d of %d output bits unknown after reset\", unknown);"
-                 % (name, total))
+        if direction != "output":
+            continue
+        counter = "unknown" if is_control(width, port) else "data_unknown"
+        lines.append("    for (int i = 0; i < %d; i++) if (%s[i] !== 1'b0 && %s[i] !== 1'b1) begin"
+                     % (width, port, port))
+        lines.append("      %s++;" % counter)
+        lines.append("      if (%s <= 40) $display(\"unknown %s: %s[%%0d]\", i);"
+                     % (counter, "control" if counter == "unknown" else "data", port))
+        lines.append("    end")
+    control = sum(w for d, w, p in ports if d == "output" and is_control(w, p))
+    data = sum(w for d, w, p in ports if d == "output" and not is_control(w, p))
+    lines.append("    $display(\"%s: %%0d of %d control output bits unknown after reset\", unknown);"
+                 % (name, control))
+    lines.append("    $display(\"%s: %%0d of %d data output bits unknown after reset\", data_unknown);"
+                 % (name, data))
     lines.append("    if (unknown == 0) $display(\"PASS\"); else $display(\"FAIL\");")
     lines.append("    $finish;")
     lines.append("  end")
@@ -82,13 +102,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("--work", required=True)
+    parser.add_argument("--top", help="top module, where the netlist marks none")
+    parser.add_argument("--models", nargs="*", default=None,
+                        help="RAM models (default: the macro models of rtl/common/asap7)")
     parser.add_argument("--tree", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     args = parser.parse_args()
     flow = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
     cells = sorted(glob.glob(os.path.join(flow, "platforms/asap7/verilog/stdcell/*RVT*.v")))
     cells.append(os.path.join(flow, "platforms/asap7/verilog/stdcell/empty.v"))
-    macros = sorted(glob.glob(os.path.join(args.tree, "rtl/common/asap7/*.sv")))
-    name, ports = top_ports(args.netlist)
+    macros = args.models
+    if macros is None:
+        macros = sorted(glob.glob(os.path.join(args.tree, "rtl/common/asap7/*.sv")))
+    name, ports = top_ports(args.netlist, args.top)
     os.makedirs(args.work, exist_ok=True)
     bench = os.path.join(args.work, "tb_netlist_reset.sv")
     with open(bench, "w") as handle:

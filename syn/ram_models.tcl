@@ -95,8 +95,9 @@ proc ram_lib_pin {name direction width clock} {
 # ---------------------------------------------------------------------------
 # One black box per RAM size
 # ---------------------------------------------------------------------------
-# Writes ram_stubs.v, ram.lib and rams.txt into the output folder and gives
-# every RAM cell the type of its size.
+# Writes ram_stubs.v, ram.lib, ram_sim.v and rams.txt into the output folder
+# and gives every RAM cell the type of its size. ram_sim.v binds each size to
+# the flop model of its wrapper, for netlist simulation.
 proc arn_ram_models {out} {
   global ram_ports
 
@@ -131,6 +132,7 @@ proc arn_ram_models {out} {
   close $list_file
 
   set stub_file [open $out/ram_stubs.v w]
+  set sim_file  [open $out/ram_sim.v w]
   set lib_file  [open $out/ram.lib w]
   puts $lib_file "library (arn_ram_models) \{"
   puts $lib_file "  delay_model : table_lookup;"
@@ -194,6 +196,20 @@ proc arn_ram_models {out} {
     puts $stub_file ");"
     puts $stub_file "endmodule\n"
 
+    # simulation model
+    set connections {}
+    foreach port $ram_ports($type) {
+      set name [lindex $port 0]
+      lappend connections "    .$name ($name)"
+    }
+    puts $sim_file "module $model ("
+    puts $sim_file [join $ports ",\n"]
+    puts $sim_file ");"
+    puts $sim_file "  $type #(.WIDTH($width), .DEPTH($depth), .AW($aw)) u_ram ("
+    puts $sim_file [join $connections ",\n"]
+    puts $sim_file "  );"
+    puts $sim_file "endmodule\n"
+
     # timing model
     puts $lib_file "  cell ($model) \{"
     puts $lib_file "    area : [expr {$width * $depth / 8.0}];"
@@ -208,6 +224,7 @@ proc arn_ram_models {out} {
   puts $lib_file "\}"
   close $lib_file
   close $stub_file
+  close $sim_file
 
   yosys read_verilog -lib $out/ram_stubs.v
 
