@@ -117,7 +117,7 @@ for {set index 0} {$index < [llength $order]} {incr index} {
 }
 
 set table [open $out/modules.txt w]
-puts $table [format "%-56s %9s %8s %8s  %s" module instances cells flops arrays]
+puts $table [format "%-72s %9s %8s %8s  %s" module instances cells flops arrays]
 set total_cells 0
 set total_flops 0
 foreach module $order {
@@ -133,7 +133,7 @@ foreach module $order {
   if {[dict exists $arrays $module]} {
     set module_arrays [join [dict get $arrays $module] " "]
   }
-  puts $table [format "%-56s %9d %8d %8d  %s" $module $copies $module_cells $module_flops $module_arrays]
+  puts $table [format "%-72s %9d %8d %8d  %s" $module $copies $module_cells $module_flops $module_arrays]
 }
-puts $table [format "%-56s %9s %8d %8d" all "" $total_cells $total_flops]
+puts $table [format "%-72s %9s %8d %8d" all "" $total_cells $total_flops]
 close $table
