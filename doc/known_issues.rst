@@ -91,10 +91,11 @@ The following features of the requirements are not built in this release.
   (``async_fifo.async_fifo.cover``) had not reached its scene by step 62
   after 9 minutes, so it is left out of ``make formal`` as well.
 * The gate-level run of a top-level test on the netlist of the small build.
-  The small switch was not synthesized in one piece (Arnhem-TSN Synthesis
-  and Timing, section 6), so ``make netlist-test`` runs only the
-  reset-from-unknown test, and only on the routed netlists of the units
-  laid out by ``make pnr``.
+  The small switch is not synthesized in one piece, so ``make
+  netlist-test`` runs only the reset-from-unknown test, on unit netlists,
+  and fails for the missing top-level test. It passed on the small-build
+  netlists of the time base and FRER, the only ones built (Arnhem-TSN
+  Synthesis and Timing, section 8).
 
 3 Targets not yet met or not yet measured
 =========================================
@@ -108,27 +109,30 @@ below.
   The rest is the logic of the 256-bit data path and 9,978 flops, among
   them the two receive timestamp FIFOs (1,560 bits each) and the
   preemptable transmit queue (nine words of 273 bits) (Arnhem-TSN Synthesis
-  and Timing, section 3.2). Closing the gap needs a narrower or shared data
+  and Timing, section 3.5). Closing the gap needs a narrower or shared data
   path.
-* The synthesis runs of the present RTL are incomplete. ``make synth`` was
-  stopped after the buffer manager exceeded ``SYNTH_TIMEOUT`` on the shared
-  machine. The port MAC, the time base, FRER and the egress editor were run
-  on the present RTL on their own, the other units keep the figures of an
-  earlier RTL, ``make synth-small`` was not run again and ``make
-  synth-large`` has not been run (Arnhem-TSN Synthesis and Timing, sections
-  3 and 6). The twelve-port blocked state of the stream filters and its
-  multiplexer are therefore not timed.
-* ``make pnr`` has laid out no unit to the end. The time base layout was
-  stopped in detailed routing, after a global route with 22,055 cells, a worst setup slack of 484 ps and a worst
-  hold slack of 20 ps over both corners. No routed figure, DRC count or corner
-  slack is given, ``make pnr-report`` has no report to read and ``make
-  netlist-test`` has no routed netlist. FRER (13,550 cells) was not
-  started. The other units are above the 25,000 cells that one layout may
-  take on the shared machine in about 8 GiB, and no reduced-size build or
-  submodule of them was laid out. The reset-from-unknown test passed on the
-  flow's synthesized netlist of the time base (``pnr/netlist_reset.py``
-  with the netlist of the flow's synthesis step), with all 1,441 output
-  bits known.
+* The synthesis runs of the present RTL are incomplete (Arnhem-TSN
+  Synthesis and Timing, sections 3 and 6). ``make synth`` had not finished:
+  the forwarding unit ran past its one-hour time-out, the scheduler was
+  still being mapped and PSFP and FRER had not started. ``make synth-small``
+  and ``make synth-large`` were not run. Of the small build the time base
+  and FRER were run on their own, and of the large build only PSFP.
+* The large build's stream filters miss the core clock by 262 ps on 691
+  register endpoints (``syn/synth.sh -b large arn_psfp``), all in the
+  meter's fifth stage, from ``distance_p5`` through the history pick, the
+  bucket adds and the color choice to the state RAM write, ``mtr_mark_red``
+  and the history. The unit was mapped with the single-pass ``abc`` script,
+  which loses about 200 ps, and was not tried with the speed script. The
+  4,096-flop blocked state meets the clock with 396 ps.
+* ``make pnr`` has routed no unit. The second attempt at the time base
+  was in detailed routing when these figures were taken, after a global
+  route with 22,055 cells, a worst setup slack of 484 ps and a worst hold
+  slack of 20 ps over both corners, the same as the first attempt. Its
+  pin access alone took about 40 minutes on the shared machine. No routed
+  figure, DRC count or corner slack is given, and ``make pnr-report``
+  fails for want of a report. FRER (13,235 cells in synthesis) was not
+  started. The other units are above 40,000 cells, and no reduced-size
+  build or submodule of them was laid out.
 * The twelve-port learning rate is checked by ``port_scaling`` only as a
   lower bound (at least 0.192 learns a cycle against 0.103, with 1,814
   learn requests lost to a full learn FIFO, ``make
@@ -171,7 +175,7 @@ below.
   late and fail a run only with ``+sch_latency``.
 * The egress scheduler has 145,910 cells against an aim of 60,000 (``syn/synth.sh
   -b default arn_egress_scheduler``, broken down in Arnhem-TSN Synthesis and
-  Timing, section 3.1). The gate engine takes 71% of them, mostly for the
+  Timing, section 3.4). The gate engine takes 71% of them, mostly for the
   full PTP close time of every class in each prepared event and the open
   time formed from each of them in every cycle. Closes kept as 32-bit
   offsets from their event brought the unit to 119,019 cells, but the time

@@ -49,15 +49,18 @@ The cell libraries are the AO, INVBUF, OA, SIMPLE and SEQ libraries of the
 platform at the SS corner. The cells that the platform excludes are excluded
 here too (``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``).
 
-``ARN_KEEP_HIERARCHY=1`` keeps the module hierarchy through ``read_slang``
-and ``synth``, for a cell count per module. Such a run is used for no other
-figure.
+``syn/breakdown.sh UNIT`` keeps the module hierarchy through ``read_slang``
+and ``synth`` and writes the cells, flops and inferred arrays of every
+module to ``build/syn/breakdown/<build>/<unit>/modules.txt``. Such a run is
+used for no other figure.
 
-The flow's speed script did not finish within 15 minutes on the default
-buffer manager (about 149,000 cells before mapping, 262,500 now), so a unit
-above 100,000 cells is mapped with the single-pass ``abc`` script, which gives slower paths
-(section 4). The limit is set with ``ARN_ABC_SPEED_LIMIT``, and
-``abc_script.txt`` in the result folder records which script was used.
+The flow's speed script did not finish within 15 minutes on an earlier
+default buffer manager (about 149,000 cells before mapping), so a unit above
+100,000 cells is mapped with the single-pass ``abc`` script, which gives
+slower paths (section 4). The limit is set with ``ARN_ABC_SPEED_LIMIT``, and
+``abc_script.txt`` in the result folder records which script was used. A
+unit that runs past ``SYNTH_TIMEOUT`` seconds (7,200 by default) is reported
+as ``synthesis-failed``, and the run fails.
 
 1.1 RAM models
 --------------
@@ -122,197 +125,184 @@ input. A port path starts or ends at a unit port. Slack is the worst slack in
 ps, followed by the number of failing endpoints in parentheses. At most
 2,000 endpoints are counted per clock and kind of path, so 2,000 means at
 least 2,000. The cell count includes the RAM black boxes, and the area is
-that of the standard cells alone.
+that of the standard cells alone. Every figure of this section comes from
+the present RTL.
 
-The figures of the default build are given in the following table. A unit
-marked ``present`` was run on the present RTL with ``syn/synth.sh -b default
-UNIT``. A unit marked ``earlier`` was not run again (section 6), and its
-figures are those of its last run on an earlier RTL. The port MAC was
-mapped with the single-pass ``abc`` script (``ARN_ABC_SPEED_LIMIT=0``), as
-in its run before the FIFO change, so the two counts compare.
+3.1 Default build
+-----------------
 
-======================== ======= ======== ===== ============ ============ ========== ========== =======
-Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port Run
-======================== ======= ======== ===== ============ ============ ========== ========== =======
-``arn_buffer_manager``    203105    26150    16 28           31           -          -          earlier
-``arn_port_mac``           61846     8814     4 519          435          3056       4150       present
-``arn_forward``           105594    14565    12 721          166          -          -          earlier
-``arn_queue_manager``      75628    10293     4 1200         161          -          -          earlier
-``arn_mgmt``               62607     8584    21 941          375          -          -          earlier
-``arn_egress_editor``      40947     5569     0 826          1067         -          -          present
-``arn_time_base``          15119     2200     0 796          738          -          -          present
-``arn_egress_scheduler``  145910    19828     4 102          58           -          -          present
-``arn_psfp``               73547    10433     8 52           209          -          -          earlier
-``arn_frer``               13550     1746     3 726          56           -          -          present
-======================== ======= ======== ===== ============ ============ ========== ========== =======
+The figures of the default build are given in the following table, from
+``make synth`` unless the last column says otherwise. The run was not
+finished (section 6), and a unit marked ``timed out`` or ``not finished`` has no result from
+the present RTL. Every unit that finished meets both clocks.
 
-The port MAC fell from 138,556 cells (20,543 um2) to 61,846 cells
-(8,814 um2) when the words of its four clock-crossing FIFOs moved from flops
-into ``arn_ram_2clk`` (Common Wrappers, section 2.3), which the run counts
-as four RAMs and the layout builds from 24 ``fakeregfile_32x46`` macros.
-The FIFO read path, from the read data through the pointer to the read
-address of the storage, has 1,478 ps of slack at the core clock. The
-XGMII port slack rose from 4,102 ps to 4,150 ps.
+======================== ======= ======== ===== ========= ========= ========= ========== ==============
+Unit                       Cells Area um2  RAMs Core reg  Core port XGMII reg XGMII port Run
+======================== ======= ======== ===== ========= ========= ========= ========== ==============
+``arn_buffer_manager``    204027    26221    16 37        173       -         -          ``make synth``
+``arn_port_mac``           70409     9365     4 735       474       3056      4084       ``make synth``
+``arn_forward``                -        -     - -         -         -         -          timed out
+``arn_queue_manager``      75628    10293     4 1200      161       -         -          ``make synth``
+``arn_mgmt``               62607     8584    21 941       375       -         -          ``make synth``
+``arn_egress_editor``      40947     5569     0 826       1067      -         -          ``make synth``
+``arn_time_base``          15119     2200     0 796       738       -         -          ``make synth``
+``arn_egress_scheduler``       -        -     - -         -         -         -          not finished
+``arn_psfp``                   -        -     - -         -         -         -          not finished
+``arn_frer``                   -        -     - -         -         -         -          not finished
+======================== ======= ======== ===== ========= ========= ========= ========== ==============
 
-The port MAC's XGMII register slack fell from 4,638 ps to 3,056 ps with the
-falling-edge copies of the start toggles (Time Base, section 6), which are
-half-cycle paths. The statistics banks gained a second RAM each for window
-reads, so ``arn_mgmt`` has 21 RAMs. The forwarding unit grew by the learn
-queue of the FDB (32 entries with their bucket hints).
-The scheduler grew by about 37,000 cells with the pipelined gate engine (a
-cycle planner, an entry prefetch one entry a cycle, a queue of upcoming
-events and an output stage). Its worst register path runs in the guard
-hold, from ``write_ptr_q`` to ``remain_q``, and the gate engine's path from
-``near_part_q`` to the open time of the output stage (``gate_sel_open_ns``)
-has 142 ps (``syn/synth.sh -b default arn_egress_scheduler``).
+3.2 Small build
+---------------
 
-The small build (``make synth-small``) was last run in full on an earlier
-RTL, before the ended count of the port MAC's progress report, the pipelined
-gate engine of the scheduler and the FIFO change of the port MAC, and was not
-run again (section 6). Every unit met the core clock and the XGMII clock in
-that run. Its figures are given in the following table, all from the earlier
-RTL.
+The small build (``make synth-small``) was not run as a whole (section 6).
+The two units that were run on their own, with ``syn/synth.sh -b small
+UNIT``, are given in the following table. Both meet the core clock.
 
-======================== ======= ======== ===== ============ ============ ========== ==========
-Unit                     Cells   Area um2 RAMs  Core reg     Core port    XGMII reg  XGMII port
-======================== ======= ======== ===== ============ ============ ========== ==========
-``arn_buffer_manager``    113308    14616    16 180          190          -          -
-``arn_port_mac``          138562    20522     0 519          435          3056       4046
-``arn_forward``            85122    11877    12 698          183          -          -
-``arn_queue_manager``      40948     5765     4 1363         379          -          -
-``arn_mgmt``               53653     7440    21 1076         573          -          -
-``arn_egress_editor``      26594     3538     0 927          1030         -          -
-``arn_time_base``          10582     1519     0 877          814          -          -
-``arn_egress_scheduler``  107767    14681     4 59           81           -          -
-``arn_psfp``               69072     9716     8 133          260          -          -
-``arn_frer``               13235     1701     3 768          99           -          -
-======================== ======= ======== ===== ============ ============ ========== ==========
+======================== ======= ======== ===== ============ ============
+Unit                     Cells   Area um2 RAMs  Core reg     Core port
+======================== ======= ======== ===== ============ ============
+``arn_time_base``          10582     1519     0 877          814
+``arn_frer``               13235     1701     3 768          99
+======================== ======= ======== ===== ============ ============
 
-The large build (``make synth-large``) has not been run (section 6).
+3.3 Large build
+---------------
 
-3.1 Egress scheduler breakdown
+The large build (``make synth-large``) was not run as a whole (section 6).
+The stream filters were run on their own with ``syn/synth.sh -b large
+arn_psfp``, which gives the figures of the following table. At 123,166
+cells before mapping the unit takes the single-pass ``abc`` script.
+
+======================== ======= ======== ===== ============ ============
+Unit                     Cells   Area um2 RAMs  Core reg     Core port
+======================== ======= ======== ===== ============ ============
+``arn_psfp``               98521    13692     8 -262 (691)   396
+======================== ======= ======== ===== ============ ============
+
+The 4,096-flop blocked state and its multiplexers meet the core clock. The
+worst path into ``blocked_q`` starts at the register port ``mgmt_psfp_req``
+and has 396 ps of slack, and the lookup by stream handle from
+``fwd_psfp_rec`` is not among the worst port paths. The failing paths are
+all in the meter's fifth stage and are listed in the following table, with
+their slack in ps and their failing endpoints.
+
+================================== ===================================== ======= =====
+Start                              End                                   Slack   Fails
+================================== ===================================== ======= =====
+``arn_psfp_meter`` ``distance_p5`` ``u_state_ram.wr_data``                 -262    64
+``arn_psfp_meter`` ``distance_p5`` ``mtr_mark_red``                        -213   512
+``arn_psfp_meter`` ``distance_p5`` ``psfp_bm_rec``, ``rx_stat_out_q``      -171    28
+``arn_psfp_meter`` ``distance_p5`` ``hist_q``                              -148    58
+``arn_psfp_meter`` ``distance_p5`` ``stat_q``                               -73     1
+``u_state_ram.rd_data``            ``arn_psfp_meter`` ``elapsed_p2``        -37    21
+``arn_psfp_meter`` ``elapsed_p2``  ``cir_high_p3``, ``eir_*_p3``            -32     6
+================================== ===================================== ======= =====
+
+In the fifth stage the meter picks each bucket from the history of the
+last writes by ``distance_p5``, adds the refill terms to it (three operands
+for a coupled excess bucket), compares, chooses the color and writes the
+buckets back to the state RAM and the history, all in one cycle. The
+default build passed this stage with 52 ps of slack on an earlier RTL with
+the speed script, and the single-pass script loses about 200 ps (section 4),
+so the failure is at least partly the mapping. The large unit was not run
+with the speed script, and the stage was not changed. Closing it needs the
+forwarded bucket sums formed a stage earlier for every history distance,
+which is more than a local change.
+
+3.4 Egress scheduler breakdown
 ------------------------------
 
 The egress scheduler is placed once per port, so every cell of it counts
-eight times in the default build. Its cells are broken down by module in the
-following table. The cell counts come from a run that keeps the hierarchy
-(``ARN_KEEP_HIERARCHY=1``, section 1), in which each module is mapped on its
-own, so their sum (165,407) lies above the 145,910 cells of the flat run of
-section 3 and serves only to split it. The flops are counted in the flat run by the source
-file of each register (``registers.txt``).
+eight times in the default build. Its cells, flops and arrays are broken
+down by module in the following table, from ``syn/breakdown.sh
+arn_egress_scheduler``. That run keeps the hierarchy and maps each module on
+its own with the single-pass ``abc`` script, so its sum (152,813 cells and
+17,639 flops) differs from the flat run of section 3.1 and serves only to
+split it. Arrays are those that Yosys infers, given as width x depth.
 
-========================== =================================== ======= =======
-Module                     Function                            Cells   Flops
-========================== =================================== ======= =======
-``arn_egress_scheduler``   Registers, list windows, counters     9,083   1,581
-``arn_sch_gate``           List RAM ports, commit control        7,840   1,449
-``arn_sch_gate_cycle``     Cycle planner                         5,276     785
-``arn_sch_gate_entry``     Entry prefetch and close pipeline    28,559   4,047
-``arn_sch_gate_queue``     Queue of prepared gate events        39,165   5,228
-``arn_sch_gate_open``      Gate states and open times           26,615     600
-``arn_sch_commit``         Copy and open-time sweep              4,187     532
-``arn_sch_search``         Cycle start search                    5,105     687
-``arn_sch_hold``           Guard hold                            8,914     796
-``arn_sch_select``         Line model, fit, selection, DWRR     22,727     710
-``arn_sch_credit``         Eight credit-based shapers            7,936     728
-All                                                            165,407  17,143
-========================== =================================== ======= =======
+========================== =================================== ======= ======= ========
+Module                     Function                            Cells   Flops   Arrays
+========================== =================================== ======= ======= ========
+``arn_egress_scheduler``   Registers, list windows, counters     8,306   1,581 -
+``arn_sch_gate``           List RAM ports, commit control        7,209   1,445 -
+``arn_sch_gate_cycle``     Cycle planner                         4,969     893 -
+``arn_sch_gate_entry``     Entry prefetch and close pipeline    26,339   4,143 -
+``arn_sch_gate_queue``     Queue of prepared gate events        36,020   5,416 -
+``arn_sch_gate_open``      Gate states and open times           24,454     706 -
+``arn_sch_commit``         Copy and open-time sweep              3,729     532 -
+``arn_sch_search``         Cycle start search                    4,670     687 -
+``arn_sch_hold``           Guard hold                            8,181     798 34 x 16
+``arn_sch_select``         Line model, fit, selection, DWRR     21,568     710 -
+``arn_sch_credit`` (8)     Eight credit-based shapers            7,368     728 -
+All                                                            152,813  17,639
+========================== =================================== ======= ======= ========
 
-The unit holds four list RAMs as black boxes (two operational banks of 256 x
-288 bits, the administrative gate states of 256 x 10 bits and intervals of
-256 x 30 bits) and one array in flops, the guard hold's FIFO of preemptable
-picks (16 x 35 bits).
+The unit also holds four list RAMs as black boxes (two operational banks of
+256 x 288 bits, the administrative gate states of 256 x 10 bits and the
+intervals of 256 x 30 bits). The only array in flops is the guard hold's
+FIFO of preemptable picks.
 
-The gate engine (``arn_sch_gate`` and the modules below it) takes 71% of the
-cells. Each of its events carries the close of every class as a PTP time of
-78 bits, formed in the entry pipeline by its own add, carry fold and seconds
-add. The queue keeps 32 such closes with their open-time terms, and every
-cycle it compares each close with a pending change while the open-time stage
-compares the seconds of all 32 closes with the time and subtracts their
-nanoseconds. The selection forms an 18 by 20 bit fit product for each of the
-eight classes, and the guard hold two more.
+The gate engine (``arn_sch_gate`` and the modules below it) takes 107,390
+cells, or 70% of the unit. Each of its events carries the close of every
+class as a PTP time of 78 bits, formed in the entry pipeline by its own add,
+carry fold and seconds add. The queue keeps 32 such closes with their
+open-time terms, and every cycle it compares each close with a pending
+change while the open-time stage compares the seconds of all 32 closes with
+the time and subtracts their nanoseconds. The selection forms an 18 by 20
+bit fit product for each of the eight classes, and the guard hold two more.
 
-A version that kept each close as a 32-bit offset from its event, with the
-time since each event formed in the queue from the time base input, came to
-119,019 cells in the flat run (queue 24,436, entry 22,801 and open-time stage
-16,114 cells in a run that keeps the hierarchy). Its time-since terms missed
-the core clock by 89 ps on register paths and by 607 ps on the time base
-input, so it is not part of the RTL. Its figures come from runs with the settings
-of ``syn/synth.sh -b default arn_egress_scheduler``.
-
-3.2 Port MAC breakdown
+3.5 Port MAC breakdown
 ----------------------
 
-The port MAC was also mapped with its hierarchy kept, by
-``syn/breakdown.tcl`` (the steps of section 1 without flattening, and the
-single-pass ``abc`` script per module), which gives 57,542 cells and
-10,053 flops in all against 61,846 cells of the flat run. Its parts are
-listed in the following table, in cells and flops of that run. Arrays are
-those that Yosys infers, given as width x depth, and the four RAMs are the
-``arn_ram_2clk`` black boxes of the clock-crossing FIFOs.
+The port MAC is broken down in the same way by ``syn/breakdown.sh
+arn_port_mac``, which gives 57,542 cells and 10,053 flops in all. Its parts
+are listed in the following table. The four RAMs are the ``arn_ram_2clk``
+black boxes of the clock-crossing FIFOs, and each CRC-32 holds a constant
+table that Yosys folds into logic.
 
 ================================================ ====== ====== ==============================
 Part                                             Cells  Flops  Arrays
 ================================================ ====== ====== ==============================
-Preemptable transmit queue (``u_tx.u_queue``)    11315  2469   273 x 9 in flops
-Receive timestamp FIFOs (two ``u_ts_fifo``)      12878  3150   78 x 20 each, in flops
-CRC-32 over 64 bits (three ``arn_crc32_64``)     12990  0      -
-Receive reassembly (``u_rx.u_reasm``)            2829   421    73 x 4 in flops
+Preemptable transmit queue (``u_tx.u_queue``)    11315  2469   -
+Receive timestamp FIFOs (two ``u_ts_fifo``)      12878  3150   78 x 20 each
+CRC-32 over 64 bits (three ``arn_crc32_64``)     12990  0      3072 x 16 constant each
+Receive reassembly (``u_rx.u_reasm``)            2829   421    73 x 4
 Transmit control (``u_tx``)                      2455   422    -
 Receive decode (``u_rx.u_decode``)               2098   427    -
 Receive gearboxes (two)                          2212   544    -
-Transmit stamps (``u_tx_stamp``)                 1746   367    86 x 4 in flops
+Transmit stamps (``u_tx_stamp``)                 1746   367    86 x 4
 Transmit line (``u_tx.u_line``)                  1387   233    -
-Transmit cores with tag FIFOs (two)              1936   496    8 x 16 each, in flops
+Transmit cores with tag FIFOs (two)              1936   496    8 x 16 each
 Registers and their synchronizers (``u_regs``)   1717   660    -
 Receive merge counters (``u_rx.u_counters``)     1198   252    -
-Clock-crossing FIFOs (four ``arn_async_fifo``)   960    212    267 x 16 (two) and 273 x 16
-                                                               (two), RAMs
+Clock-crossing FIFOs (four ``arn_async_fifo``)   960    212    RAMs
 Other                                            1821   400    -
 ================================================ ====== ====== ==============================
 
 The three largest parts hold about two thirds of the unit. The transmit queue
-and the timestamp FIFOs keep their words in flops with a read multiplexer
-of the full depth, and each CRC-32 is a 64-bit parallel tree. Before the
-FIFO change, the four clock-crossing FIFOs held 17,280 bits in flops, with
-their write enables and read multiplexers (138,556 cells in the flat run).
+(nine words of 273 bits, written in place) and the timestamp FIFOs keep their
+words in flops with a read multiplexer of the full depth, and each CRC-32 is
+a 64-bit parallel tree. The flat run of ``make synth`` maps the unit with
+the flow's speed script to 70,409 cells.
 
-3.3 Buffer manager paths
+3.6 Buffer manager paths
 ------------------------
 
-The buffer manager has about 262,500 cells before mapping, so it is mapped
-with the single-pass ``abc`` script (section 4). Its run meets the core
-clock with 28 ps of slack on register paths and 31 ps on port paths
-(``syn/synth.sh -b default arn_buffer_manager``). The paths that failed in
-the run before and the worst paths of this run are listed in the following
-table, with their start and end named as in the RTL and their slack in ps.
+The buffer manager has 262,692 cells before mapping, so it is mapped with
+the single-pass ``abc`` script (section 4). It meets the core clock with
+37 ps of slack on register paths and 173 ps on port paths (``make synth``).
+Its worst paths are listed in the following table, with their start and end
+named as in the RTL and their slack in ps.
 
-================================================ ================================== ======== =======
-Start                                            End                                Before   Now
-================================================ ================================== ======== =======
-``arn_bm_write`` ``write_ram_cell_s1``           ``arn_bm_free_stack`` ``cache_q``  -15      no path
-``arn_bm_write`` ``write_ram_cell_s1``           ``arn_bm_release``                 -        222
-                                                 ``slot_remaining_q``
-port ``psfp_bm_rec``                             ``arn_bm_admission`` ``bound_s1``  -68      332
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``   48       28
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``         -        31
-================================================ ================================== ======== =======
-
-The two failing paths were changed at their cause as follows:
-
-- ``write_ram_cell_s1`` to ``cache_q``. The bank of the write decides which
-  chains the release engine may pick, and the picks chose the cells pushed
-  onto the free stacks in the same cycle. The release frees are now
-  registered, and the reader's frees with them because the two share a stack
-  port, so the picks end at flops and the stacks start from flops.
-- ``psfp_bm_rec`` to ``bound_s1``. The product of cells and copies waited for
-  the full destination count and then added one shifted term per bit of it.
-  The product is now summed over groups of four destinations, each selecting
-  0 to 4 times the cells by its own count.
-
-The admission counters (``class_hot_s1`` to ``count_q``) and the register
-writes to ``SHARED_POOL`` were not changed, so their slack moved within the
-spread of the single-pass mapping.
+================================================ ================================== =======
+Start                                            End                                Slack
+================================================ ================================== =======
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``   37
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``  63
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``   77
+port ``qm_bm_job``                               ``arn_bm_admission`` ``spare_s2``  173
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``         179
+================================================ ================================== =======
 
 4 Mapping script
 ================
@@ -355,20 +345,126 @@ so the tiling itself is not part of this run.
 6 Not run
 =========
 
-The following checks are not part of this run:
+The following checks are not part of these runs:
 
+- ``make synth`` was started once on the present RTL and had not finished
+  when these figures were taken. The forwarding unit ran past the
+  ``SYNTH_TIMEOUT`` of that run (3,600 s) in the speed script, on a machine
+  shared at a load of about 43, and was reported as ``synthesis-failed``.
+  The scheduler was still being mapped, and PSFP and FRER had not started.
+  The time-out is now 7,200 s.
+- ``make synth-small`` and ``make synth-large`` were not run. Only the units
+  of sections 3.2 and 3.3 were run, on their own.
 - The whole switch (``arn_switch``) is not synthesized in one piece, so
   paths between units are covered only by the port budgets of section 2.
-- ``make synth``, ``make synth-small`` and ``make synth-large`` were not run
-  to the end on the present RTL. On a machine shared by eight engineers at a
-  load of about 35, the buffer manager of the default build did not finish
-  within ``SYNTH_TIMEOUT`` (3,600 s), and the full runs were stopped in
-  favour of the units of section 3. The large build, with its 4,096-flop
-  blocked state of the stream filters and its multiplexer in
-  ``arn_forward``, has not been synthesized.
-- A run that exceeds ``SYNTH_TIMEOUT`` reports ``synthesis-failed``.
 - Hold, the fast corner, clock skew, wire delay and placement are left to the
-  layout flow (``make pnr``).
+  layout flow (section 7).
 - Paths between the core and XGMII domains are not timed (section 2).
 - The read multiplexer of a RAM that stays in flops is not timed (section
   1.1).
+
+7 Layout
+========
+
+``make pnr`` takes every unit listed in ``pnr/units.txt`` through the stock
+OpenROAD flow of ``$FLOW_HOME`` on ASAP7, one unit at a time, each on its
+own copy of the tree in ``build/pnr/<unit>.<build>``, and then runs ``make
+pnr-report``. Every unit shares ``pnr/config.mk`` and
+``pnr/constraints.sdc``. The settings that differ from the flow's defaults
+are listed in the following table.
+
+=============================== ================================================
+Setting                         Value
+=============================== ================================================
+``SYNTH_HDL_FRONTEND``          ``slang``, with ``ARN_ASAP7`` defined
+``SYNTH_ARGS``                  ``-noabc``
+``ADDER_MAP_FILE``              empty
+``ADDITIONAL_LEFS``, ``_LIBS``  the fakeram7 and fakeregfile macros that the
+                                RAM wrappers use
+``CORNER``, ``CORNERS``         ``WC``, and ``WC BC``
+``WC_LIB_FILES``, ``BC_LIB...`` the corner's cell libraries and the macros
+``MACRO_PLACE_HALO``            2 2
+``GDS_ALLOW_EMPTY``             ``fake.*``
+``CORE_UTILIZATION``            40%
+``PLACE_DENSITY_LB_ADDON``      0.20
+``HOLD_SLACK_MARGIN``           20 ps
+``SKIP_LAST_GASP``              1
+=============================== ================================================
+
+The constraints are given in the following table. The clocks are propagated
+after clock tree synthesis.
+
+=========================== ==================================================
+Constraint                  Value
+=========================== ==================================================
+``core_clk``                2,222 ps (450 MHz), 50 ps uncertainty
+``xgmii_clk``               6,400 ps (156.25 MHz), 50 ps uncertainty, on a
+                            unit with that port, asynchronous to ``core_clk``
+Input delay                 maximum 30% and minimum 5% of the port's clock
+                            period, on every input other than a clock
+Output delay                maximum 30% and minimum 0 of the port's clock
+                            period, on every output
+Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3.9 fF
+=========================== ==================================================
+
+``pnr/corners.tcl`` runs after the flow's final report and writes the worst
+setup and hold slack of each corner to ``6_corners.rpt``, from the
+extracted parasitics of the routed layout. ``pnr/report.py`` prints one
+line per layout folder and fails on a missing report or value, a router DRC
+violation, an unrouted layout or a negative slack at either corner.
+
+7.1 Units laid out
+------------------
+
+The units of ``pnr/units.txt`` are listed in the following table, with
+the state of their layout runs.
+
+========================= ======= ========================== ==========================================
+Unit                      Build   Cells                      State
+========================= ======= ========================== ==========================================
+``arn_time_base``         default 22,055 after global route  Second attempt still in detailed routing,
+                                                             after a global route with 484 ps of setup
+                                                             and 20 ps of hold slack (``5_1_grt.json``)
+``arn_frer``              default 13,235 in synthesis        Not started
+========================= ======= ========================== ==========================================
+
+No unit has been routed to the end, so ``make pnr-report`` has no report to
+read and fails, and no corner slack or DRC count is given. The router's pin
+access took about 40 minutes of the second attempt at the time base,
+because the three threads of the run received about half of one core on the
+shared machine. The other
+units are above 40,000 cells, and no reduced size or submodule of them was
+laid out.
+
+8 Netlist tests
+===============
+
+``make netlist-test`` (``pnr/netlist_test.sh``) starts unit netlists from
+unknown state in Icarus with the platform's RVT cell models. Every flop and
+RAM word starts unknown, every input other than a clock or reset is held at
+zero, the resets are held low for 20 core cycles and the outputs are read
+200 core cycles after release. A unit passes when every control output bit
+(one bit wide, or named for a handshake or status such as ``*_valid``,
+``*_ready`` or ``*_done``) is known, and the unknown bits of the other
+outputs are printed. The test runs on the unit netlists of ``make
+synth-small``, with the RAM black boxes bound to the flop model of their
+wrapper, and on every routed netlist of ``make pnr``, with the macro models
+of ``rtl/common/asap7``. The whole switch is not synthesized in one piece,
+so no top-level test runs on a netlist, and the target fails for that
+reason.
+
+The results of ``make netlist-test`` are listed in the following table.
+The synthesized netlists come from ``syn/synth.sh -b small UNIT``, because
+``make synth-small`` was not run.
+
+======================= ===================== ================= ==============
+Netlist                 Control bits unknown  Data bits unknown Result
+======================= ===================== ================= ==============
+``arn_time_base`` small 0 of 1                0 of 816          pass
+``arn_frer`` small      0 of 3                284 of 610        pass
+Routed unit netlists    -                     -                 none to test
+Switch netlist          -                     -                 not built
+======================= ===================== ================= ==============
+
+The unknown data bits of FRER are the fields of its frame outputs, which are
+held in flops without reset and qualified by their valid bits.

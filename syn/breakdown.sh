@@ -39,5 +39,5 @@ rm -rf "$out"
 mkdir -p "$out"
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 ARN_UNIT=$unit ARN_OUT=$out ARN_LIB_DIR=$lib_dir ARN_DEFINES="$defines" ARN_PARAMS="$params" \
-  timeout "${SYNTH_TIMEOUT:-3600}" yosys -q -l "$out/yosys.log" -c syn/breakdown.tcl > /dev/null
+  timeout "${SYNTH_TIMEOUT:-7200}" yosys -q -l "$out/yosys.log" -c syn/breakdown.tcl > /dev/null
 cat "$out/modules.txt"

@@ -35,7 +35,7 @@ export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM
 top=build/syn/$build
 lib_dir=build/syn/lib
-timeout=${SYNTH_TIMEOUT:-3600}
+timeout=${SYNTH_TIMEOUT:-7200}
 
 # -----------------------------------------------------------------------------
 # Slow corner RVT libraries, unpacked once

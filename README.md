@@ -77,38 +77,42 @@ build unless stated.
 
 These runs are outside CI. `make synth`, `make synth-small` and
 `make synth-large` synthesize and time every unit of one build on ASAP7
-(Arnhem-TSN Synthesis and Timing). `make pnr` takes each unit listed in
-`pnr/units.txt` through the OpenROAD flow on ASAP7, one at a time, on a copy
-of the tree in `build/pnr`, at the WC and BC corners, and then runs
+(Arnhem-TSN Synthesis and Timing, section 3). `make pnr` takes each unit
+listed in `pnr/units.txt` through the OpenROAD flow on ASAP7, one at a time,
+on a copy of the tree in `build/pnr`, at the WC and BC corners, and then runs
 `make pnr-report`, which prints one line per unit from the flow's reports
-and fails on a missing report, a router DRC violation or a negative slack.
-`make netlist-test` starts every routed unit netlist from unknown state in
-Icarus with the platform's cell models and the macro models of
-`rtl/common/asap7`, and fails unless every output bit is known 200 core
-cycles after reset.
+and fails on a missing report, a router DRC violation or a negative slack
+(section 7). `make netlist-test` starts the unit netlists of `make
+synth-small` and every routed unit netlist from unknown state in Icarus with
+the platform's cell models, and fails unless every control output bit is
+known 200 core cycles after reset (section 8).
 
-The units given to the flow are listed in the following table.
+`make synth` was run once on the present RTL and had not finished when these
+figures were taken. Every unit that finished meets both clocks: the buffer
+manager (204,027 cells, 37 ps of register slack), the port MAC (70,409
+cells), the queue manager, management, the egress editor and the time base.
+The forwarding unit ran past the one-hour time-out of that run.
+`make synth-small` and `make synth-large` were not run. Of the large build
+only the stream filters were run (`syn/synth.sh -b large arn_psfp`): their
+4,096-flop blocked state meets the core clock with 396 ps, but the meter's
+fifth stage misses it by 262 ps on 691 endpoints.
+
+The units given to the layout flow are listed in the following table.
 
 | Unit | Build | Cells | Result |
 |---|---|---|---|
-| Time base (`arn_time_base`) | default | 22,055 after global routing | global routing done with worst setup slack 484 ps and hold slack 20 ps over both corners (the flow's `5_1_grt.json`), stopped in detailed routing, so not routed and not reported |
-| FRER (`arn_frer`) | default | 13,550 in synthesis | listed in `pnr/units.txt`, not started |
+| Time base (`arn_time_base`) | default | 22,055 after global routing | second attempt (`make pnr`) in detailed routing when these figures were taken, after a global route with 484 ps of setup slack and 20 ps of hold slack; not routed and not reported |
+| FRER (`arn_frer`) | default | 13,235 in synthesis | not started |
 
-The units that were not laid out are the buffer manager, the port MAC, the
-forwarding unit, the queue manager, management, the egress editor, the
-scheduler and PSFP. Each is above the 25,000 cells that one layout may take
-on the shared machine in about 8 GiB, and no reduced-size build or
-submodule of them was laid out. `make pnr-report` and `make netlist-test`
-therefore have no routed unit to read. The reset-from-unknown test
-passed on the time base netlist of the flow's synthesis step
-(`pnr/netlist_reset.py`), with all 1,441 output bits known 200 cycles after
-reset. No gate-level run of a top-level test was made, because the small
-switch was not synthesized in one piece.
+No unit has been routed to the end, so `make pnr-report` fails for want of
+a report. The other units are above 40,000 cells, and no reduced size or
+submodule of them was laid out.
 
-The port MAC has 61,846 cells after synthesis (138,556 before its
-clock-crossing FIFO words moved into register file macros), against an aim
-of 60,000 (`syn/synth.sh -b default arn_port_mac` with
-`ARN_ABC_SPEED_LIMIT=0`).
+`make netlist-test` passed its reset-from-unknown test on the small-build
+netlists of the time base and FRER (all control output bits known), which
+were synthesized with `syn/synth.sh -b small UNIT`. It has no routed netlist
+to test, and no top-level test runs on a netlist because the switch is not
+synthesized in one piece, so the target fails.
 
 ## Use
 
