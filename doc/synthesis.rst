@@ -373,23 +373,22 @@ pnr-report``. Every unit shares ``pnr/config.mk`` and
 ``pnr/constraints.sdc``. The settings that differ from the flow's defaults
 are listed in the following table.
 
-=============================== ================================================
-Setting                         Value
-=============================== ================================================
-``SYNTH_HDL_FRONTEND``          ``slang``, with ``ARN_ASAP7`` defined
-``SYNTH_ARGS``                  ``-noabc``
-``ADDER_MAP_FILE``              empty
-``ADDITIONAL_LEFS``, ``_LIBS``  the fakeram7 and fakeregfile macros that the
-                                RAM wrappers use
-``CORNER``, ``CORNERS``         ``WC``, and ``WC BC``
-``WC_LIB_FILES``, ``BC_LIB...`` the corner's cell libraries and the macros
-``MACRO_PLACE_HALO``            2 2
-``GDS_ALLOW_EMPTY``             ``fake.*``
-``CORE_UTILIZATION``            40%
-``PLACE_DENSITY_LB_ADDON``      0.20
-``HOLD_SLACK_MARGIN``           20 ps
-``SKIP_LAST_GASP``              1
-=============================== ================================================
+======================================== =======================================================
+Setting                                  Value
+======================================== =======================================================
+``SYNTH_HDL_FRONTEND``                   ``slang``, with ``ARN_ASAP7`` defined
+``SYNTH_ARGS``                           ``-noabc``
+``ADDER_MAP_FILE``                       empty
+``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` the fakeram7 and fakeregfile macros of the RAM wrappers
+``CORNER``, ``CORNERS``                  ``WC``, and ``WC BC``
+``WC_LIB_FILES``, ``BC_LIB_FILES``       the corner's cell libraries and the macros
+``MACRO_PLACE_HALO``                     2 2
+``GDS_ALLOW_EMPTY``                      ``fake.*``
+``CORE_UTILIZATION``                     40%
+``PLACE_DENSITY_LB_ADDON``               0.20
+``HOLD_SLACK_MARGIN``                    20 ps
+``SKIP_LAST_GASP``                       1
+======================================== =======================================================
 
 The constraints are given in the following table. The clocks are propagated
 after clock tree synthesis.
