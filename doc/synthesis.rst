@@ -351,7 +351,8 @@ The following checks are not part of these runs:
   when these figures were taken. The forwarding unit ran past the
   ``SYNTH_TIMEOUT`` of that run (3,600 s) in the speed script, on a machine
   shared at a load of about 43, and was reported as ``synthesis-failed``.
-  The scheduler was still being mapped, and PSFP and FRER had not started.
+  The scheduler and PSFP were still being synthesized, and FRER had not
+  started.
   The time-out is now 7,200 s.
 - ``make synth-small`` and ``make synth-large`` were not run. Only the units
   of sections 3.2 and 3.3 were run, on their own.
