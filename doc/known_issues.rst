@@ -114,9 +114,10 @@ below.
 * The synthesis runs of the present RTL are incomplete (Arnhem-TSN
   Synthesis and Timing, sections 3 and 6). ``make synth`` had not finished:
   the forwarding unit ran past its one-hour time-out, the scheduler and
-  PSFP were still being synthesized and FRER had not started. ``make synth-small``
-  and ``make synth-large`` were not run. Of the small build the time base
-  and FRER were run on their own, and of the large build only PSFP.
+  PSFP were still being synthesized and FRER had not started. ``make
+  synth-small`` and ``make synth-large`` were not run. Of the small build
+  the time base and FRER were run on their own, and of the large build only
+  PSFP.
 * The large build's stream filters miss the core clock by 262 ps on 691
   register endpoints (``syn/synth.sh -b large arn_psfp``), all in the
   meter's fifth stage, from ``distance_p5`` through the history pick, the
