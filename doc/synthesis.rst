@@ -133,15 +133,20 @@ the present RTL.
 
 The figures of the default build are given in the following table, from
 ``make synth`` unless the last column says otherwise. The run was not
-finished (section 6), and a unit marked ``timed out`` or ``not finished`` has no result from
+finished (section 6), and a unit marked ``not finished`` has no result from
 the present RTL. Every unit that finished meets both clocks.
+
+The forwarding unit timed out in ``make synth`` while the speed script
+mapped it. It was run again on its own with the single-pass script
+(``ARN_ABC_SPEED_LIMIT=0 syn/synth.sh -b default arn_forward``), which gives
+the cells and area of the table, but its timing run had not finished.
 
 ======================== ======= ======== ===== ========= ========= ========= ========== ==============
 Unit                       Cells Area um2  RAMs Core reg  Core port XGMII reg XGMII port Run
 ======================== ======= ======== ===== ========= ========= ========= ========== ==============
 ``arn_buffer_manager``    204027    26221    16 37        173       -         -          ``make synth``
 ``arn_port_mac``           70409     9365     4 735       474       3056      4084       ``make synth``
-``arn_forward``                -        -     - -         -         -         -          timed out
+``arn_forward``            98851    14152    12 -         -         -         -          see above
 ``arn_queue_manager``      75628    10293     4 1200      161       -         -          ``make synth``
 ``arn_mgmt``               62607     8584    21 941       375       -         -          ``make synth``
 ``arn_egress_editor``      40947     5569     0 826       1067      -         -          ``make synth``

@@ -91,8 +91,9 @@ known 200 core cycles after reset (section 8).
 figures were taken. Every unit that finished meets both clocks: the buffer
 manager (204,027 cells, 37 ps of register slack), the port MAC (70,409
 cells), the queue manager, management, the egress editor and the time base.
-The forwarding unit ran past the one-hour time-out of that run, and the
-scheduler, PSFP and FRER had not finished.
+The forwarding unit ran past the one-hour time-out of that run (run again
+on its own with the single-pass script: 98,851 cells, timing not finished),
+and the scheduler, PSFP and FRER had not finished.
 `make synth-small` and `make synth-large` were not run. Of the large build
 only the stream filters were run (`syn/synth.sh -b large arn_psfp`): their
 4,096-flop blocked state meets the core clock with 396 ps, but the meter's
