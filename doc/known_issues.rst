@@ -152,9 +152,10 @@ The following features of the requirements are not built in this release.
 The targets and figures that are missed or not yet measured are listed
 below.
 
-* The port MAC aims at 60,000 cells and has 61,846, with the words of its
-  four clock-crossing FIFOs in 24 register file macros (138,556 before,
-  ``syn/synth.sh -b default arn_port_mac`` with ``ARN_ABC_SPEED_LIMIT=0``).
+* The port MAC aims at 60,000 cells and has 70,409 in ``make synth`` (61,846
+  with the single-pass mapping, ``syn/synth.sh -b default arn_port_mac``
+  with ``ARN_ABC_SPEED_LIMIT=0``), with the words of its four clock-crossing
+  FIFOs in 24 register file macros (138,556 before).
   The rest is the logic of the 256-bit data path and 9,978 flops, among
   them the two receive timestamp FIFOs (1,560 bits each) and the
   preemptable transmit queue (nine words of 273 bits) (Arnhem-TSN Synthesis
