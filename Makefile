@@ -71,8 +71,15 @@ TOP_OPT        := $(MODEL_OPT) -MAKEFLAGS OPT_GLOBAL=-O3
 # 120 at -O0, 39 and 15 at -Os, mac_rx 184 and 10 at -O0, 275 and 1 at -O1,
 # mac_tx 79 and 111 at -O0, 106 and 38 with its design code at -O1 (make
 # unit-mac_rx and make unit-mac_tx on this machine at a load of about 30).
+# The run-time library is compiled at -O3 for every unit. The sched model
+# ran in 28 CPU seconds against 51 with it at -O0, and the library took 39
+# CPU seconds to compile (its make unit-build-sched command without the
+# compiler cache, at a load of about 35).
+# mac_link took 67 and 4 at -O0 (its make unit-build-mac_link command
+# without the compiler cache, at a load of about 35) against 228 to compile
+# at -O1 (make checks).
 UNIT_VERILATOR := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing -j 2
-UNIT_OPTIMIZED := bm sched mac mac_tx mac_link
+UNIT_OPTIMIZED := bm sched mac mac_tx
 unit_level      = $(if $(filter $(1),$(UNIT_OPTIMIZED)),-O1,-O0)
 
 # Verilator joins its .cpp files into as many as it has build jobs. A unit

@@ -7,7 +7,10 @@
 # generated make file. OPT is the level of the design's code. Files that hold
 # only testbench initial processes are compiled at -O0: they make up most of
 # the C++ of a unit model, because Verilator inlines every task call of a
-# test sequence, and they run once rather than every cycle.
+# test sequence, and they run once rather than every cycle. The run-time
+# library is compiled at -O3 for every unit: every checker queries its
+# assertion controls on every cycle, and its objects are the same for every
+# unit, so the compiler cache builds them once.
 set -euo pipefail
 mdir=$1
 prefix=$2
@@ -49,5 +52,5 @@ done
 # Compile
 # -----------------------------------------------------------------------------
 make -j 2 -C "$mdir" -f "$prefix.mk" \
-  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O3 \
   VM_CLASSES_FAST="${keep[*]}" VM_CLASSES_SLOW="${slow[*]}"

@@ -5,7 +5,8 @@
 module tb_fdb;
 
   tb_fwd #(
-    .LEARN_RATE_ONLY (1'b1)
+    .LEARN_RATE_ONLY (1'b1),
+    .WATCHDOG        (3_000_000)
   ) u_tb ();
 
 endmodule

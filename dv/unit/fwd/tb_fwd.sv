@@ -3,8 +3,12 @@
 // =============================================================================
 
 // LEARN_RATE_ONLY runs the learning rate case alone, for the unit-fdb test.
+// WATCHDOG is about twice the cycles of the longest passing run: make
+// unit-fwd ends at cycle 317,000. The fdb and stream table wrappers keep
+// the bound of 3,000,000 cycles, which their runs were not measured against.
 module tb_fwd #(
-  parameter bit LEARN_RATE_ONLY = 1'b0
+  parameter bit     LEARN_RATE_ONLY = 1'b0,
+  parameter longint WATCHDOG        = 640_000
 );
 
   import arn_pkg::*;
@@ -59,7 +63,6 @@ module tb_fwd #(
   localparam longint SWEEP_PAD      = 128;
   localparam longint MGMT_BOUND     = 128;
   localparam longint CPU_GUARANTEE  = 32;
-  localparam longint WATCHDOG       = 3_000_000;
   localparam int NUM_PORT_CHANS = 2 * NUM_PORTS;
 
   // ---------------------------------------------------------------------------

@@ -4,6 +4,8 @@
 
 module tb_fwd_s256;
 
-  tb_fwd u_tb ();
+  tb_fwd #(
+    .WATCHDOG (3_000_000)
+  ) u_tb ();
 
 endmodule
