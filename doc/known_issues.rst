@@ -173,22 +173,25 @@ below.
   -b default arn_egress_scheduler``, broken down in Arnhem-TSN Synthesis and
   Timing, section 3.1). The gate engine takes 71% of them, mostly for the
   full PTP close time of every class in each prepared event and the open
-  time formed from each of them in every cycle. Two versions that keep the
-  closes as 32-bit offsets from their event miss the core clock, so neither
-  is in the RTL. The first formed the time since each event from the time
-  base input and had 119,019 cells, with 89 ps missing on register paths and
-  607 ps on port paths. The second formed that time from the registered
-  time base, one cycle later, and subtracted the registered step of the
-  time base in the open time, so the open time stays exact (Egress
-  Scheduler, section 5.7). It had 122,475 cells and met the port paths with
-  60 ps to spare, but missed by 88 ps on register paths, from the write of
-  an event into the queue through the time since that event (one
-  difference of PTP times for each of the four queue places). Even in that
-  form the unit is about twice the aim. The rest of the gate engine (entry
-  pipeline about 21,000 cells, event queue about 21,500, open time about
-  17,000), the selection (about 21,500) and the guard hold (about 8,000)
-  would all have to shrink. The eight fit products of the selection and the
-  eight credit-based shapers were not changed.
+  time formed from each of them in every cycle. Versions that keep the
+  closes as 32-bit offsets from their event are not in the RTL. The first
+  formed the time since each event from the time base input and had
+  119,019 cells, with 89 ps missing on register paths and 607 ps on port
+  paths. The second formed that time from the registered time base, one
+  cycle later, and subtracted the registered step of the time base in the
+  open time, so the open time stays exact (Egress Scheduler, section 5.7).
+  It had 122,475 cells and met the port paths, but missed by 88 ps on
+  register paths, from the write of an event into the queue through the
+  time since that event (one difference of PTP times for each of the four
+  queue places). Its unit testbench and the top-level gate tests passed.
+  With separate adders for the event being written, so that the write only
+  steers a mux behind them, the same design met the core clock with 10 ps
+  to spare at 123,662 cells, but that form has not been through the tests.
+  Even then the unit is about twice the aim. The rest of the gate engine
+  (entry pipeline about 21,000 cells, event queue about 21,500, open time
+  about 17,000), the selection (about 21,500) and the guard hold (about
+  8,000) would all have to shrink. The eight fit products of the selection
+  and the eight credit-based shapers were not changed.
 * CI misses its half-hour aim on eight cores and its 90-minute aim on two.
   ``.ci/run`` on a clean clone with an empty home, restricted to six cores
   of an idle machine, took 49.8 minutes and its checks 15,955 CPU seconds,
