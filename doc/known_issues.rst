@@ -76,7 +76,7 @@ The following features of the requirements are not built in this release.
   bounded at 17 cycles, of which the init sequence takes 10. Its cover task
   reaches buffer exhaustion with multicast copies waiting in 22 cycles, a
   discard of one copy while another copy of the frame is read in 26 and a
-  fill and drain of all 16 cells in 50, all beyond the proved depth, where
+  fill and drain of all 16 cells in 51, all beyond the proved depth, where
   the assertions hold only along the cover traces. k-induction of the
   smaller ``bm_alloc`` task did not finish one step in five minutes, and
   ``abc pdr`` left 85 of its 130 assertions open after twelve minutes.

@@ -729,7 +729,7 @@ run of each make target on a shared machine.
 Task                       Checks                             Engine         Depth CPU s Make target
 ========================== ================================== ============== ===== ===== ==================================
 ``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       17    77    ``make formal-bm.bm_owner.bmc``
-``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   50    104   ``make formal-bm.bm_owner.cover``
+``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    103   ``make formal-bm.bm_owner.cover``
 ``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       17    28    ``make formal-bm.bm_alloc.bmc``
                            invariants of the init sequence,
                            the stacks and the channels
@@ -737,7 +737,7 @@ Task                       Checks                             Engine         Dep
 
 The proof is bounded. The init sequence takes the first 10 cycles, so both
 ``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 22 cycles
-and a fill and drain of all 16 cells 50 (section 9.5), so neither lies
+and a fill and drain of all 16 cells 51 (section 9.5), so neither lies
 within the proved depth. Every assertion of section 9.3 holds along the
 cover traces of section 9.5, which checks those paths only. Each cycle
 beyond the depth took several times as long as the one before it.
@@ -763,7 +763,7 @@ Scene                                                     Step
 ========================================================= =====
 No free cell while a multicast copy holds cells           21
 A multicast copy discarded while another copy is read     25
-Every cell taken, then every frame cell back on a stack   49
+Every cell taken, then every frame cell back on a stack   50
 ========================================================= =====
 
 9.6 Simulation

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 17
 cover: mode cover
-cover: depth 50
+cover: depth 62
 
 [engines]
 bmc: abc bmc3
