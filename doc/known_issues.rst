@@ -247,18 +247,18 @@ below.
   about 17,000), the selection (about 21,500) and the guard hold (about
   8,000) would all have to shrink. The eight fit products of the selection
   and the eight credit-based shapers were not changed.
-* CI misses its half-hour aim on eight cores and its 90-minute aim on two.
-  ``.ci/run`` on a clean clone with an empty home, restricted to six cores
-  of an idle machine, took 49.8 minutes and its checks 15,955 CPU seconds,
-  with the mutant rows failing to build. The 68 working rows took 4,217 CPU
-  seconds in a later ``make mutants``, so a run needs about 20,100, and
-  even with every core busy two cores need about 2.8 hours. The two-core
-  run was not completed. The largest items are the default tests (6,483
-  CPU seconds), the unit builds with coverage (2,489), the twelve-port
-  tests (2,452, of which ``top-large.stream_fill`` 1,086), the mutant rows
-  (4,217) and the three model builds (2,086). The first row of a
-  unit can miss the compiler cache, and Yosys spends about half of
-  ``make elab-default`` in its ``check`` pass.
+* CI misses its 90-minute aim and its 120-minute limit on two cores.
+  ``.ci/run`` on a clean clone with an empty home took 33.5 minutes on
+  eight cores, and its checks 15,108 CPU seconds, so two cores need at
+  least 126 minutes. The two-core run was not made. The largest items are
+  the 67 mutant rows (5,185 CPU seconds), the default tests (2,991), the
+  unit builds (1,729) and the three model builds (1,689). A mutant row of a
+  heavy unit rebuilds most of it, because Verilator itself is not cached
+  and the row's line often sits in the unit's largest generated file
+  (``mac_rx`` takes about 85 CPU seconds in Verilator, since every task call
+  of its test sequence is inlined), and a row of an equivalent mutant runs
+  the whole unit test (``mutant-M03`` 226 CPU seconds). Yosys spends about
+  half of ``make elab-default`` in its ``check`` pass.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
   seen, and it steps only gates with running lists (no pending change, no

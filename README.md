@@ -140,37 +140,39 @@ checks` with N the number of cores of its machine. `make model` runs the
 Murphi protocol models outside CI.
 
 Each top-level build compiles one model that every test of the build runs.
-The models and the `bm` and `sched` unit models are compiled at `-O1`, the
-other unit models at `-O0`. The C++ compiles go through ccache with its cache
+The design code of the top-level models is compiled at `-O1`, their test
+packages at `-O0` and the Verilator run-time library at `-O3`. Unit models
+compile their design code at `-O1` (`bm`, `sched`, `mac`, `mac_tx`) or `-O0`
+and their test sequences at `-O0`. The C++ compiles go through ccache with its cache
 in `build/ccache`, and a mutant row runs after its unit's own build on a copy
 of the RTL and the unit's testbench, so it recompiles only the file that
 holds its line. Every check writes its wall and CPU seconds to
 `build/logs/times.tsv`, and `make summary` adds them up.
 
-`.ci/run` on a clean clone with an empty home, restricted to six cores of
-an otherwise idle machine (`taskset -c 2-7 .ci/run`), took 49.8 minutes, and
-its checks used 15,955 CPU seconds. In that run every mutant row failed to
-build, because the copy of the tree left out the coverage configuration, so
-the rows cost 32 CPU seconds instead of the 4,217 that the 68 working rows
-took in a later `make mutants`, where every row was killed or is recorded
-as equivalent. A whole run therefore needs about 20,100 CPU seconds, which
-even with every core busy is 42 minutes on eight cores and 2.8 hours on
-two.
-The two-core run (`taskset -c 0,1 .ci/run`) was stopped after 39 minutes
-and is not measured. The checks took the CPU seconds below.
+`.ci/run` on a clean clone with an empty home, on all eight cores of an
+otherwise idle machine, took 33.5 minutes (2,007 s with the package
+installs), and its 213 checks used 15,108 CPU seconds. 201 passed, 11 were
+known failures or recorded equivalents, and one proof task failed, the
+buffer manager's cover task, whose last scene had moved one step past its
+depth. That depth was raised, and the task then passed alone
+(`make formal-bm.bm_owner.cover`, 103 CPU seconds). A run restricted to two
+cores (`taskset -c 0,1 .ci/run`) was not made. At 15,108 CPU seconds it
+needs at least 126 minutes, over the 120-minute limit and the 90-minute aim.
+The checks took the CPU seconds below.
 
-| Checks (`taskset -c 2-7 .ci/run`) | Count | CPU seconds |
+| Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
-| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 921, 684, 481 |
-| Twelve-port tests (`top-large.stream_fill` 1,086) | 6 | 2,452 |
-| Default tests | 61 | 6,483 |
-| Small-build tests | 6 | 139 |
-| Unit builds and runs | 42 | 3,194 |
-| `elab-large`, `elab-default`, `elab-small` | 3 | 438, 322, 172 |
-| Lint | 6 | 108 |
-| Proofs (`make formal`) | 14 | 523 |
-| Coverage report | 1 | 8 |
-| All checks | 209 | 15,955 |
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 732, 545, 412 |
+| Twelve-port tests (`top-large.stream_fill` 298) | 6 | 757 |
+| Default tests | 61 | 2,991 |
+| Small-build tests | 6 | 94 |
+| Unit builds and runs | 43 | 2,463 |
+| Mutant rows | 67 | 5,185 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 439, 305, 161 |
+| Lint | 6 | 92 |
+| Proofs (`make formal`) | 17 | 927 |
+| Coverage report | 1 | 7 |
+| All checks | 213 | 15,108 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
