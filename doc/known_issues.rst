@@ -257,7 +257,7 @@ below.
   and the row's line often sits in the unit's largest generated file
   (``mac_rx`` takes about 85 CPU seconds in Verilator, since every task call
   of its test sequence is inlined), and a row of an equivalent mutant runs
-  the whole unit test (``mutant-M03`` 226 CPU seconds). Yosys spends about
+  the whole unit test (row M03, 226 CPU seconds). Yosys spends about
   half of ``make elab-default`` in its ``check`` pass.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
