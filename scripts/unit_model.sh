@@ -24,18 +24,15 @@ shift 3
 # Split the generated files by what they hold
 # -----------------------------------------------------------------------------
 classes=$mdir/${prefix}_classes.mk
-read -r -a fast <<<"$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -f - print <<EOF
+list_classes() {
+  env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -f - print <<EOF
 include $classes
 print:
-	@echo \$(VM_CLASSES_FAST)
+	@echo \$($1)
 EOF
-)"
-read -r -a slow <<<"$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -f - print <<EOF
-include $classes
-print:
-	@echo \$(VM_CLASSES_SLOW)
-EOF
-)"
+}
+read -r -a fast <<<"$(list_classes VM_CLASSES_FAST)"
+read -r -a slow <<<"$(list_classes VM_CLASSES_SLOW)"
 
 keep=()
 for class in "${fast[@]}"; do
