@@ -14,8 +14,8 @@ cover_two: skip 44
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
-cover_two: smtbmc yices
+cover: btor btormc
+cover_two: btor btormc
 
 [script]
 bmc: read_slang arn_pkg.sv arn_sync.sv arn_crc32_64.sv arn_mm_tx_queue.sv arn_mac_tx_line.sv arn_mac_tx.sv tb_mm_tx_formal.sv --top tb_mm_tx_formal
