@@ -1202,8 +1202,8 @@ of each make target on a machine shared with other jobs.
 Make target                            Depth  Engine      Result
 ====================================== ====== =========== =================================
 ``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 78 CPU s
-``make formal-mac_tx.mm_tx.cover``     20     smtbmc      PASS, reached in step 14,
-                                              yices       62 CPU s
+``make formal-mac_tx.mm_tx.cover``     20     btor        PASS, reached in step 14,
+                                              btormc      30 CPU s
 ``make formal-mac_tx.mm_tx.cover_two`` 48     btor        PASS, reached in step 47,
                                               btormc      20 CPU s
 ====================================== ====== =========== =================================
