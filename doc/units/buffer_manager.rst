@@ -729,7 +729,7 @@ run of each make target on a shared machine.
 Task                       Checks                             Engine         Depth CPU s Make target
 ========================== ================================== ============== ===== ===== ==================================
 ``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       17    77    ``make formal-bm.bm_owner.bmc``
-``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    103   ``make formal-bm.bm_owner.cover``
+``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    77    ``make formal-bm.bm_owner.cover``
 ``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       17    28    ``make formal-bm.bm_alloc.bmc``
                            invariants of the init sequence,
                            the stacks and the channels
@@ -747,6 +747,10 @@ On that narrowed harness ``abc pdr`` proved 45 of its 130 assertions and no
 more in twelve minutes.
 No induction or PDR run of ``bm_owner`` was made, because its release engine
 and reader states have no invariants written.
+
+The cover task runs smtbmc without its check that the assumptions can be
+met at each step (``--nopresat``). A cover needs no such check, because
+assumptions that cannot be met leave every cover unreached and fail the task.
 
 9.5 Scenes
 ----------

@@ -10,7 +10,7 @@ cover: depth 62
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc --nomem yices
+cover: smtbmc --nomem --nopresat yices
 
 [script]
 bmc: read_slang -D ARN_NUM_PORTS=2 -D ARN_BUFFER_BYTES=512 arn_pkg.sv arn_bm_pkg.sv arn_fifo.sv arn_ram_1rw.sv arn_bm_free_stack.sv arn_bm_write.sv arn_bm_refcount.sv arn_bm_release.sv arn_bm_reader.sv tb_bm_owner_formal.sv --top tb_bm_owner_formal
