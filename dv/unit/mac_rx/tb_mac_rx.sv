@@ -456,117 +456,124 @@ module tb_mac_rx;
   int gap_max;
   int force_lane;
 
-  function automatic void send_mpacket(byte unsigned smd6, byte unsigned smd7, bytes_t data,
-                                       logic [31:0] check, int error_at);
-    int tag;
-    int lane;
-    tag = next_tag++;
-    line_idle($urandom_range(gap_max, gap_min));
-    lane = ($urandom_range(1, 0) == 1) ? 4 : 0;
-    if (force_lane >= 0) begin
-      lane = force_lane;
-    end
-    while ((line_q.size() % 8) != lane) begin
-      line_idle(1);
-    end
-    line_push(1'b1, CHAR_START, 0);
-    for (int i = 0; i < 5; i++) begin
-      line_push(1'b0, 8'h55, 0);
-    end
-    line_push(1'b0, smd6, 0);
-    line_push(1'b0, smd7, tag);
-    for (int i = 0; i < data.size(); i++) begin
-      if (i == error_at) begin
-        break;
-      end
-      line_push(1'b0, data[i], 0);
-    end
-    if (error_at >= 0) begin
-      line_push(1'b1, CHAR_ERROR, 0);
-    end else begin
-      for (int i = 0; i < 4; i++) begin
-        line_push(1'b0, check[8*i +: 8], 0);
-      end
-      line_push(1'b1, CHAR_TERMINATE, 0);
-    end
-    model_mpacket(smd6, smd7, (error_at >= 0) ? slice_bytes(data, 0, error_at) : data, check,
-                  error_at >= 0, tag);
-  endfunction
-
-  function automatic void send_express(bytes_t data);
-    send_mpacket(8'h55, SMD_E, data, ref_fcs(data), -1);
-  endfunction
-
   // Transmitter view of one preemptable frame, cut at the given points.
   bytes_t tx_frame;
   int     tx_frame_count;
   int     tx_cuts[$];
 
-  function automatic void tx_begin(int length, int fragments);
-    int points[$];
-    int cut;
-    bit seen;
-    tx_frame = random_bytes(length);
-    tx_cuts  = {};
-    for (int i = 1; i < fragments; i++) begin
-      cut = $urandom_range(length - 1, 1);
-      seen = 1'b0;
-      foreach (points[p]) begin
-        seen = seen || (points[p] == cut);
+  // The sender is a class, whose methods are compiled out of line. As module
+  // functions they were inlined at each of the hundred or so calls of the test
+  // sequence, into 13 MB of C++.
+  class line_sender;
+    function void send_mpacket(byte unsigned smd6, byte unsigned smd7, bytes_t data,
+                               logic [31:0] check, int error_at);
+      int tag;
+      int lane;
+      tag = next_tag++;
+      line_idle($urandom_range(gap_max, gap_min));
+      lane = ($urandom_range(1, 0) == 1) ? 4 : 0;
+      if (force_lane >= 0) begin
+        lane = force_lane;
       end
-      if (!seen) begin
-        points.push_back(cut);
+      while ((line_q.size() % 8) != lane) begin
+        line_idle(1);
       end
-    end
-    points.sort();
-    foreach (points[i]) begin
-      tx_cuts.push_back(points[i]);
-    end
-    tx_cuts.push_back(length);
-  endfunction
+      line_push(1'b1, CHAR_START, 0);
+      for (int i = 0; i < 5; i++) begin
+        line_push(1'b0, 8'h55, 0);
+      end
+      line_push(1'b0, smd6, 0);
+      line_push(1'b0, smd7, tag);
+      for (int i = 0; i < data.size(); i++) begin
+        if (i == error_at) begin
+          break;
+        end
+        line_push(1'b0, data[i], 0);
+      end
+      if (error_at >= 0) begin
+        line_push(1'b1, CHAR_ERROR, 0);
+      end else begin
+        for (int i = 0; i < 4; i++) begin
+          line_push(1'b0, check[8*i +: 8], 0);
+        end
+        line_push(1'b1, CHAR_TERMINATE, 0);
+      end
+      model_mpacket(smd6, smd7, (error_at >= 0) ? slice_bytes(data, 0, error_at) : data, check,
+                    error_at >= 0, tag);
+    endfunction
 
-  // Sends fragment index of the current frame. flags: bit 0 bad check, bit 1
-  // wrong fragment count, bit 2 wrong frame count, bit 3 error character.
-  function automatic void tx_fragment(int index, int flags);
-    int          from;
-    int          to;
-    logic [31:0] check;
-    byte unsigned smd6;
-    byte unsigned smd7;
-    int          frag;
-    int          count;
-    from  = (index == 0) ? 0 : tx_cuts[index - 1];
-    to    = tx_cuts[index];
-    check = ref_fcs(slice_bytes(tx_frame, 0, to));
-    if (index != tx_cuts.size() - 1) begin
-      check = check ^ MCRC_XOR;
-    end
-    if (flags[0]) begin
-      check = check ^ 32'h0000_0010;
-    end
-    count = (tx_frame_count + (flags[2] ? 1 : 0)) % 4;
-    frag  = (index - 1 + (flags[1] ? 1 : 0)) % 4;
-    if (index == 0) begin
-      smd6 = 8'h55;
-      smd7 = SMD_S[count];
-    end else begin
-      smd6 = SMD_C[count];
-      smd7 = FRAG[frag];
-    end
-    send_mpacket(smd6, smd7, slice_bytes(tx_frame, from, to), check,
-                 flags[3] ? (to - from) / 2 : -1);
-  endfunction
+    function void send_express(bytes_t data);
+      send_mpacket(8'h55, SMD_E, data, ref_fcs(data), -1);
+    endfunction
 
-  function automatic void tx_whole_frame(int length, int fragments, int express_max);
-    tx_begin(length, fragments);
-    for (int i = 0; i < tx_cuts.size(); i++) begin
-      tx_fragment(i, 0);
-      for (int e = $urandom_range(express_max, 0); e > 0; e--) begin
-        send_express(random_bytes($urandom_range(300, 60)));
+    function void tx_begin(int length, int fragments);
+      int points[$];
+      int cut;
+      bit seen;
+      tx_frame = random_bytes(length);
+      tx_cuts  = {};
+      for (int i = 1; i < fragments; i++) begin
+        cut = $urandom_range(length - 1, 1);
+        seen = 1'b0;
+        foreach (points[p]) begin
+          seen = seen || (points[p] == cut);
+        end
+        if (!seen) begin
+          points.push_back(cut);
+        end
       end
-    end
-    tx_frame_count = (tx_frame_count + 1) % 4;
-  endfunction
+      points.sort();
+      foreach (points[i]) begin
+        tx_cuts.push_back(points[i]);
+      end
+      tx_cuts.push_back(length);
+    endfunction
+
+    // Sends fragment index of the current frame. flags: bit 0 bad check, bit 1
+    // wrong fragment count, bit 2 wrong frame count, bit 3 error character.
+    function void tx_fragment(int index, int flags);
+      int          from;
+      int          to;
+      logic [31:0] check;
+      byte unsigned smd6;
+      byte unsigned smd7;
+      int          frag;
+      int          count;
+      from  = (index == 0) ? 0 : tx_cuts[index - 1];
+      to    = tx_cuts[index];
+      check = ref_fcs(slice_bytes(tx_frame, 0, to));
+      if (index != tx_cuts.size() - 1) begin
+        check = check ^ MCRC_XOR;
+      end
+      if (flags[0]) begin
+        check = check ^ 32'h0000_0010;
+      end
+      count = (tx_frame_count + (flags[2] ? 1 : 0)) % 4;
+      frag  = (index - 1 + (flags[1] ? 1 : 0)) % 4;
+      if (index == 0) begin
+        smd6 = 8'h55;
+        smd7 = SMD_S[count];
+      end else begin
+        smd6 = SMD_C[count];
+        smd7 = FRAG[frag];
+      end
+      send_mpacket(smd6, smd7, slice_bytes(tx_frame, from, to), check,
+                   flags[3] ? (to - from) / 2 : -1);
+    endfunction
+
+    function void tx_whole_frame(int length, int fragments, int express_max);
+      tx_begin(length, fragments);
+      for (int i = 0; i < tx_cuts.size(); i++) begin
+        tx_fragment(i, 0);
+        for (int e = $urandom_range(express_max, 0); e > 0; e--) begin
+          send_express(random_bytes($urandom_range(300, 60)));
+        end
+      end
+      tx_frame_count = (tx_frame_count + 1) % 4;
+    endfunction
+  endclass
+
+  line_sender sender;
 
   function automatic bytes_t zero_bytes(int length);
     bytes_t result;
@@ -846,6 +853,7 @@ module tb_mac_rx;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
+    sender           = new;
     errors           = 0;
     cycle            = 0;
     model_open       = 1'b0;
@@ -907,9 +915,9 @@ module tb_mac_rx;
     for (int n = 0; n < 480; n++) begin
       force_lane = (n % 2 == 0) ? 0 : 4;
       if (n % 4 < 2) begin
-        send_express(random_bytes($urandom_range(200, 60)));
+        sender.send_express(random_bytes($urandom_range(200, 60)));
       end else begin
-        tx_whole_frame($urandom_range(200, 60), 1, 0);
+        sender.tx_whole_frame($urandom_range(200, 60), 1, 0);
       end
       if (n % 40 == 0) begin
         drain();
@@ -925,26 +933,26 @@ module tb_mac_rx;
     // -------------------------------------------------------------------------
     for (int n = 0; n < 160; n++) begin
       case ($urandom_range(3, 0))
-        0: send_express(random_bytes($urandom_range(1514, 60)));
-        1: tx_whole_frame($urandom_range(1514, 60), 1, 1);
-        default: tx_whole_frame($urandom_range(1514, 60), $urandom_range(9, 2), 2);
+        0: sender.send_express(random_bytes($urandom_range(1514, 60)));
+        1: sender.tx_whole_frame($urandom_range(1514, 60), 1, 1);
+        default: sender.tx_whole_frame($urandom_range(1514, 60), $urandom_range(9, 2), 2);
       endcase
       if (n % 16 == 0) begin
         drain();
       end
     end
-    tx_whole_frame(JUMBO - 4, 12, 1);
-    tx_whole_frame(JUMBO - 4, 1, 0);
+    sender.tx_whole_frame(JUMBO - 4, 12, 1);
+    sender.tx_whole_frame(JUMBO - 4, 1, 0);
     // one-byte fragments and back-to-back short gaps
     gap_max = 4;
-    tx_begin(200, 1);
+    sender.tx_begin(200, 1);
     tx_cuts = {1, 2, 3, 9, 10, 100, 200};
     for (int i = 0; i < tx_cuts.size(); i++) begin
-      tx_fragment(i, 0);
+      sender.tx_fragment(i, 0);
     end
     tx_frame_count = (tx_frame_count + 1) % 4;
     for (int n = 0; n < 20; n++) begin
-      tx_whole_frame($urandom_range(400, 60), $urandom_range(4, 1), 1);
+      sender.tx_whole_frame($urandom_range(400, 60), $urandom_range(4, 1), 1);
     end
     gap_max = 11;
     check_state("mixed");
@@ -957,20 +965,20 @@ module tb_mac_rx;
       bytes_t other;
       zeros = zero_bytes(60);
       other = random_bytes(60);
-      send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_R, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR ^ 32'h1, -1);
-      send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros), -1);
-      send_mpacket(8'h55, SMD_R, zero_bytes(61), ref_fcs(zero_bytes(61)) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_R, zero_bytes(59), ref_fcs(zero_bytes(59)) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_V, other, ref_fcs(other) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, 30);
+      sender.send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_R, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR ^ 32'h1, -1);
+      sender.send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros), -1);
+      sender.send_mpacket(8'h55, SMD_R, zero_bytes(61), ref_fcs(zero_bytes(61)) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_R, zero_bytes(59), ref_fcs(zero_bytes(59)) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_V, other, ref_fcs(other) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, 30);
       // between two fragments of an open frame
-      tx_begin(500, 2);
-      tx_fragment(0, 0);
-      send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
-      send_mpacket(8'h55, SMD_R, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
-      tx_fragment(1, 0);
+      sender.tx_begin(500, 2);
+      sender.tx_fragment(0, 0);
+      sender.send_mpacket(8'h55, SMD_V, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
+      sender.send_mpacket(8'h55, SMD_R, zeros, ref_fcs(zeros) ^ MCRC_XOR, -1);
+      sender.tx_fragment(1, 0);
       tx_frame_count = (tx_frame_count + 1) % 4;
     end
     check_state("verify");
@@ -978,14 +986,14 @@ module tb_mac_rx;
     // -------------------------------------------------------------------------
     // MM-A: four continuations lost, the fifth carries the expected count
     // -------------------------------------------------------------------------
-    tx_begin(1200, 8);
+    sender.tx_begin(1200, 8);
     tx_cuts = {150, 300, 450, 600, 750, 900, 1050, 1200};
-    tx_fragment(0, 0);
-    tx_fragment(5, 0);
-    tx_fragment(6, 0);
-    tx_fragment(7, 0);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(5, 0);
+    sender.tx_fragment(6, 0);
+    sender.tx_fragment(7, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(300, 3, 1);
+    sender.tx_whole_frame(300, 3, 1);
     check_state("MM-A");
 
     // -------------------------------------------------------------------------
@@ -993,146 +1001,146 @@ module tb_mac_rx;
     // frame's SMD-S is lost, so its continuation matches the open frame
     // -------------------------------------------------------------------------
     tx_frame_count = 0;
-    tx_begin(600, 3);
-    tx_fragment(0, 0);
+    sender.tx_begin(600, 3);
+    sender.tx_fragment(0, 0);
     tx_frame_count = 0;
-    tx_begin(600, 3);
+    sender.tx_begin(600, 3);
     tx_cuts = {200, 400, 600};
-    tx_fragment(1, 0);
-    tx_fragment(2, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 0);
     tx_frame_count = 1;
-    tx_whole_frame(400, 2, 1);
+    sender.tx_whole_frame(400, 2, 1);
     check_state("MM-B");
 
     // -------------------------------------------------------------------------
     // Port reset while a frame is suspended
     // -------------------------------------------------------------------------
-    tx_begin(900, 3);
+    sender.tx_begin(900, 3);
     tx_cuts = {300, 600, 900};
-    tx_fragment(0, 0);
+    sender.tx_fragment(0, 0);
     domain_reset(1'b1);
-    tx_fragment(1, 0);
-    tx_fragment(2, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 0);
     tx_frame_count = 0;
-    tx_whole_frame(700, 3, 1);
-    send_express(random_bytes(100));
+    sender.tx_whole_frame(700, 3, 1);
+    sender.send_express(random_bytes(100));
     check_state("port reset");
 
-    tx_begin(900, 3);
+    sender.tx_begin(900, 3);
     tx_cuts = {300, 600, 900};
-    tx_fragment(0, 0);
+    sender.tx_fragment(0, 0);
     domain_reset(1'b0);
-    tx_fragment(1, 0);
-    tx_fragment(2, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(700, 3, 1);
-    send_express(random_bytes(100));
+    sender.tx_whole_frame(700, 3, 1);
+    sender.send_express(random_bytes(100));
     check_state("core reset");
 
     // -------------------------------------------------------------------------
     // MM-C: idle line and express frames while suspended
     // -------------------------------------------------------------------------
-    tx_begin(3000, 3);
-    tx_fragment(0, 0);
+    sender.tx_begin(3000, 3);
+    sender.tx_fragment(0, 0);
     drain();
     wait_xgmii(3000);
     for (int i = 0; i < 5; i++) begin
-      send_express(random_bytes($urandom_range(1514, 60)));
+      sender.send_express(random_bytes($urandom_range(1514, 60)));
     end
     drain();
     wait_xgmii(2000);
-    tx_fragment(1, 0);
-    tx_fragment(2, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     check_state("MM-C");
 
     // -------------------------------------------------------------------------
     // MM-D: final fragment lost, express traffic, then a new frame
     // -------------------------------------------------------------------------
-    tx_begin(800, 4);
-    tx_fragment(0, 0);
-    tx_fragment(1, 0);
-    tx_fragment(2, 0);
+    sender.tx_begin(800, 4);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 0);
     for (int i = 0; i < 4; i++) begin
-      send_express(random_bytes($urandom_range(800, 60)));
+      sender.send_express(random_bytes($urandom_range(800, 60)));
     end
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(900, 4, 1);
-    send_express(random_bytes(64));
+    sender.tx_whole_frame(900, 4, 1);
+    sender.send_express(random_bytes(64));
     check_state("MM-D");
 
     // -------------------------------------------------------------------------
     // Reassembly errors
     // -------------------------------------------------------------------------
     // bad mCRC in a continuation, then the rest of that frame
-    tx_begin(1000, 4);
+    sender.tx_begin(1000, 4);
     tx_cuts = {250, 500, 750, 1000};
-    tx_fragment(0, 0);
-    tx_fragment(1, 1);
-    tx_fragment(2, 0);
-    tx_fragment(3, 0);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 1);
+    sender.tx_fragment(2, 0);
+    sender.tx_fragment(3, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // bad mCRC in the SMD-S fragment
-    tx_begin(600, 2);
-    tx_fragment(0, 1);
-    tx_fragment(1, 0);
+    sender.tx_begin(600, 2);
+    sender.tx_fragment(0, 1);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // SMD-C with no frame open
-    tx_begin(400, 2);
-    tx_fragment(1, 0);
+    sender.tx_begin(400, 2);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // skipped fragment count
-    tx_begin(900, 4);
-    tx_fragment(0, 0);
-    tx_fragment(1, 0);
-    tx_fragment(3, 0);
+    sender.tx_begin(900, 4);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(3, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // wrong fragment count code and wrong frame count
-    tx_begin(900, 3);
-    tx_fragment(0, 0);
-    tx_fragment(1, 2);
+    sender.tx_begin(900, 3);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 2);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_begin(900, 3);
-    tx_fragment(0, 0);
-    tx_fragment(1, 4);
+    sender.tx_begin(900, 3);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 4);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // bad final CRC after fragments, and a whole frame with a bad CRC
-    tx_begin(700, 3);
-    tx_fragment(0, 0);
-    tx_fragment(1, 0);
-    tx_fragment(2, 1);
+    sender.tx_begin(700, 3);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 0);
+    sender.tx_fragment(2, 1);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_begin(700, 1);
-    tx_fragment(0, 1);
+    sender.tx_begin(700, 1);
+    sender.tx_fragment(0, 1);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // error character in a continuation, then its frame's last fragment
-    tx_begin(700, 3);
-    tx_fragment(0, 0);
-    tx_fragment(1, 8);
-    tx_fragment(2, 0);
+    sender.tx_begin(700, 3);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 8);
+    sender.tx_fragment(2, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // unknown SMD, unknown fragment count code, between two fragments
-    tx_begin(700, 2);
-    tx_fragment(0, 0);
-    send_mpacket(8'h55, 8'h33, random_bytes(100), 32'h1234_5678, -1);
-    send_mpacket(SMD_C[tx_frame_count], 8'h11, random_bytes(100), 32'h1234_5678, -1);
-    tx_fragment(1, 0);
+    sender.tx_begin(700, 2);
+    sender.tx_fragment(0, 0);
+    sender.send_mpacket(8'h55, 8'h33, random_bytes(100), 32'h1234_5678, -1);
+    sender.send_mpacket(SMD_C[tx_frame_count], 8'h11, random_bytes(100), 32'h1234_5678, -1);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // runt, whole and in fragments
-    tx_begin(40, 1);
-    tx_fragment(0, 0);
+    sender.tx_begin(40, 1);
+    sender.tx_fragment(0, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_begin(50, 2);
-    tx_fragment(0, 0);
-    tx_fragment(1, 0);
+    sender.tx_begin(50, 2);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
     // continuation with no data
-    tx_begin(300, 2);
+    sender.tx_begin(300, 2);
     tx_cuts = {300, 300};
-    tx_fragment(0, 0);
-    tx_fragment(1, 0);
+    sender.tx_fragment(0, 0);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(500, 3, 1);
+    sender.tx_whole_frame(500, 3, 1);
     check_state("errors");
 
     // -------------------------------------------------------------------------
@@ -1148,16 +1156,16 @@ module tb_mac_rx;
     cfg_rx_enable = 1'b1;
     model_enable  = 1'b1;
     wait_xgmii(10);
-    tx_whole_frame(1514, 3, 1);
-    tx_whole_frame(1515, 3, 1);
-    tx_begin(2000, 4);
+    sender.tx_whole_frame(1514, 3, 1);
+    sender.tx_whole_frame(1515, 3, 1);
+    sender.tx_begin(2000, 4);
     tx_cuts = {500, 1000, 1600, 2000};
     for (int i = 0; i < 4; i++) begin
-      tx_fragment(i, 0);
+      sender.tx_fragment(i, 0);
     end
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(3000, 1, 0);
-    tx_whole_frame(1000, 3, 1);
+    sender.tx_whole_frame(3000, 1, 0);
+    sender.tx_whole_frame(1000, 3, 1);
     drain();
     cfg_rx_enable = 1'b0;
     model_enable  = 1'b0;
@@ -1173,22 +1181,22 @@ module tb_mac_rx;
     // -------------------------------------------------------------------------
     // Receive disabled with a frame open
     // -------------------------------------------------------------------------
-    tx_begin(800, 2);
-    tx_fragment(0, 0);
+    sender.tx_begin(800, 2);
+    sender.tx_fragment(0, 0);
     drain();
     cfg_rx_enable = 1'b0;
     model_enable  = 1'b0;
     wait_xgmii(10);
-    tx_fragment(1, 0);
+    sender.tx_fragment(1, 0);
     tx_frame_count = (tx_frame_count + 1) % 4;
-    tx_whole_frame(600, 2, 0);
+    sender.tx_whole_frame(600, 2, 0);
     // a refused SMD-S still ends the open frame
     drain();
     cfg_rx_enable = 1'b1;
     model_enable  = 1'b1;
     wait_xgmii(10);
-    tx_begin(900, 3);
-    tx_fragment(0, 0);
+    sender.tx_begin(900, 3);
+    sender.tx_fragment(0, 0);
     drain();
     cfg_rx_enable = 1'b0;
     model_enable  = 1'b0;
@@ -1201,22 +1209,22 @@ module tb_mac_rx;
       held_cuts  = tx_cuts;
       held_count = tx_frame_count;
       tx_frame_count = (tx_frame_count + 1) % 4;
-      tx_whole_frame(600, 2, 0);
+      sender.tx_whole_frame(600, 2, 0);
       tx_frame       = held;
       tx_cuts        = held_cuts;
       tx_frame_count = held_count;
-      tx_fragment(1, 0);
-      tx_fragment(2, 0);
+      sender.tx_fragment(1, 0);
+      sender.tx_fragment(2, 0);
       tx_frame_count = (tx_frame_count + 2) % 4;
     end
     for (int i = 0; i < 4; i++) begin
-      send_express(random_bytes(200));
+      sender.send_express(random_bytes(200));
     end
     drain();
     cfg_rx_enable = 1'b1;
     model_enable  = 1'b1;
     wait_xgmii(10);
-    tx_whole_frame(600, 3, 1);
+    sender.tx_whole_frame(600, 3, 1);
     check_state("disabled");
 
     // -------------------------------------------------------------------------
@@ -1228,7 +1236,7 @@ module tb_mac_rx;
       loose            = 1'b1;
       ready_percent[1] = 0;
       for (int n = 0; n < 40; n++) begin
-        tx_whole_frame($urandom_range(700, 60), 1, 1);
+        sender.tx_whole_frame($urandom_range(700, 60), 1, 1);
         if (n == 20) begin
           drain();
           ready_percent[1] = 5;
@@ -1254,7 +1262,7 @@ module tb_mac_rx;
       loose            = 1'b1;
       ready_percent[1] = 0;
       for (int n = 0; n < 40; n++) begin
-        tx_whole_frame($urandom_range(1514, 60), $urandom_range(5, 1), 1);
+        sender.tx_whole_frame($urandom_range(1514, 60), $urandom_range(5, 1), 1);
         if (n == 20) begin
           drain();
           ready_percent[1] = 5;
@@ -1279,7 +1287,7 @@ module tb_mac_rx;
     // Final traffic after the errors
     // -------------------------------------------------------------------------
     for (int n = 0; n < 40; n++) begin
-      tx_whole_frame($urandom_range(1514, 60), $urandom_range(5, 1), 1);
+      sender.tx_whole_frame($urandom_range(1514, 60), $urandom_range(5, 1), 1);
     end
     check_state("final");
 
