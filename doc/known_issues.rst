@@ -253,11 +253,18 @@ below.
   least 126 minutes. The two-core run was not made. The largest items are
   the 67 mutant rows (5,185 CPU seconds), the default tests (2,991), the
   unit builds (1,729) and the three model builds (1,689). A mutant row of a
-  heavy unit rebuilds most of it, because Verilator itself is not cached
-  and the row's line often sits in the unit's largest generated file
-  (``mac_rx`` takes about 85 CPU seconds in Verilator, since every task call
-  of its test sequence is inlined), and a row of an equivalent mutant runs
-  the whole unit test (row M03, 226 CPU seconds). Yosys spends about
+  heavy unit rebuilds most of it in CI, and a row of an equivalent mutant
+  runs the whole unit test (row M03, 226 CPU seconds). The same rows took
+  far less on a machine shared with other builds, one row at a time after
+  their unit's build (``make mutant-M14`` 33 CPU seconds against 165 in CI,
+  M16 22 against 137, M03 97 against 226, M07 98 against 158), because
+  there the row recompiled only the changed file. Why CI recompiles more is
+  not known. GCC writes a different precompiled header on every run, and
+  the compiler cache hashes that header into every object, so a row whose
+  header is compiled again rather than taken from the cache misses on every
+  file. A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
+  20.5, M34 14.2), since its test sequence calls the line sender as class
+  methods, which Verilator does not inline. Yosys spends about
   half of ``make elab-default`` in its ``check`` pass.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
