@@ -264,10 +264,11 @@ below.
   header is compiled again rather than taken from the cache misses on every
   file. A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
   20.5, M34 14.2), since its test sequence calls the line sender as class
-  methods, which Verilator does not inline. Its model now evaluates the
-  design in a different order at start-up, so ``make unit-mac_rx`` counts
-  the branch ``bytes > MAX_BYTES`` of ``arn_crc32_64`` once, from the
-  randomized initial value, where no frame takes it. Yosys spends about
+  methods, which Verilator does not inline. Because the testbench module
+  holds a class, Verilator keeps it apart from the model's root, and
+  ``make unit-mac_rx`` counts the branch ``bytes > MAX_BYTES`` of
+  ``arn_crc32_64`` once at start-up, from the randomized initial value,
+  where no frame takes it. Yosys spends about
   half of ``make elab-default`` in its ``check`` pass.
 * ``psfp_gate_step`` passed every frame between the earliest restart and
   the restart bound, so a gate still closed within that window was not
