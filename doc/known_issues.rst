@@ -258,7 +258,8 @@ below.
   far less on a machine shared with other builds, one row at a time after
   their unit's build (``make mutant-M14`` 33 CPU seconds against 165 in CI,
   M16 22 against 137, M03 97 against 226, M07 98 against 158), because
-  there the row recompiled only the changed file. Why CI recompiles more is
+  there a row took most of its objects from the compiler cache. Why CI
+  recompiles more is
   not known. GCC writes a different precompiled header on every run, and
   the compiler cache hashes that header into every object, so a row whose
   header is compiled again rather than taken from the cache misses on every
