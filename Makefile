@@ -77,7 +77,12 @@ TOP_OPT        := OPT_FAST=-O1 OPT_GLOBAL=-O3
 # mac_link took 67 and 4 at -O0 (its make unit-build-mac_link command
 # without the compiler cache, at a load of about 35) against 228 to compile
 # at -O1 (make checks).
-UNIT_VERILATOR := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing -j 2
+# Verilator's gate optimization is left out of the unit models. It took 267
+# of the 282 s that Verilator spent on the mac_rx model, and the C++ it
+# generates without it is no larger. Verilator took 5.7 against 79.3 CPU
+# seconds for that model and 7.2 against 10.6 for the bm model, whose C++
+# grew by 0.14 % (make unit-build-mac_rx, and Verilator alone on bm).
+UNIT_VERILATOR := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing -j 2 -fno-gate
 UNIT_OPTIMIZED := bm sched mac mac_tx
 unit_level      = $(if $(filter $(1),$(UNIT_OPTIMIZED)),-O1,-O0)
 

@@ -45,6 +45,14 @@ for class in "${fast[@]}"; do
   fi
 done
 
+# A design compiled at -O0 puts both groups at the same level, so they are
+# joined to build one precompiled header instead of two. One header took 5.7
+# CPU seconds to build for the bm model.
+if [ "$opt" = -O0 ]; then
+  keep+=("${slow[@]}")
+  slow=()
+fi
+
 # -----------------------------------------------------------------------------
 # Compile
 # -----------------------------------------------------------------------------
