@@ -47,7 +47,9 @@ done
 
 # A design compiled at -O0 puts both groups at the same level, so they are
 # joined to build one precompiled header instead of two. One header took 5.7
-# CPU seconds to build for the bm model.
+# CPU seconds to build for the bm model. With this and without Verilator's
+# gate pass, make unit-build-mac_rx took 91.7 against 198.6 CPU seconds,
+# both without objects in the compiler cache.
 if [ "$opt" = -O0 ]; then
   keep+=("${slow[@]}")
   slow=()
