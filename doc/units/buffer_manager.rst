@@ -729,7 +729,9 @@ run of each make target on a shared machine.
 Task                       Checks                             Engine         Depth CPU s Make target
 ========================== ================================== ============== ===== ===== ==================================
 ``bm_owner`` ``bmc``       Every property of section 9.3      abc bmc3       17    77    ``make formal-bm.bm_owner.bmc``
-``bm_owner`` ``cover``     Scenes of section 9.5              smtbmc yices   62    77    ``make formal-bm.bm_owner.cover``
+``bm_owner`` ``cover``     Scenes of section 9.5, with every  smtbmc yices   62    121   ``make formal-bm.bm_owner.cover``
+                           property of section 9.3 along
+                           their traces
 ``bm_alloc`` ``bmc``       One place, pop and write, with the abc bmc3       17    28    ``make formal-bm.bm_alloc.bmc``
                            invariants of the init sequence,
                            the stacks and the channels
@@ -738,8 +740,9 @@ Task                       Checks                             Engine         Dep
 The proof is bounded. The init sequence takes the first 10 cycles, so both
 ``bmc`` tasks check 7 cycles of traffic. Buffer exhaustion needs 22 cycles
 and a fill and drain of all 16 cells 51 (section 9.5), so neither lies
-within the proved depth. Every assertion of section 9.3 holds along the
-cover traces of section 9.5, which checks those paths only. Each cycle
+within the proved depth. The cover task keeps the assertions of section 9.3
+(sby option ``cover_assert``), so each of them holds along the cover traces
+of section 9.5, which checks those paths only. Each cycle
 beyond the depth took several times as long as the one before it.
 k-induction of ``bm_alloc`` with the invariants above did not finish one
 induction step in five minutes, also with its sums narrowed to seven bits.

@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 17
 cover: mode cover
 cover: depth 62
+cover: cover_assert on
 
 [engines]
 bmc: abc bmc3
