@@ -79,6 +79,11 @@ Gate pin monitor, gated port    Places every frame and fragment at the pins in P
                                 that runs a list at the pins.
 =============================== ===========================================================
 
+The XGMII driver, transmit monitor and receive monitor of a port are stepped
+in that order by one process of the testbench top on the falling edge of the
+port clock. A class that waited on the clock through a virtual interface
+would be woken at every time step of every clock to test for its edge.
+
 1.2 Reference model and scoreboard
 ----------------------------------
 

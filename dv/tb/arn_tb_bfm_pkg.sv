@@ -278,52 +278,55 @@ package arn_tb_bfm_pkg;
       return pending.size() == 0 && urgent.size() == 0 && in_flight == 0;
     endfunction
 
-    task run();
+    function void begin_run();
       vif.rxd = {8{XGMII_IDLE}};
       vif.rxc = 8'hFF;
-      forever begin
-        logic [63:0] data;
-        logic [ 7:0] control;
-        @(negedge vif.clk);
+    endfunction
 
-        // idle word with nothing to send
-        if (chars.size() == 0 && !(enabled && (urgent.size() > 0 || (pending.size() > 0
-                                                && $time >= pending[0].ready_ps)))) begin
-          appended += 8;
-          if (gap_count < 1000) gap_count = gap_count > 992 ? 1000 : gap_count + 8;
-          vif.rxd = {8{XGMII_IDLE}};
-          vif.rxc = 8'hFF;
-          continue;
-        end
+    // One word a falling edge. The testbench top calls step from a static
+    // process, because a class waiting on a virtual interface clock is woken
+    // at every time step of every clock to test its edge.
+    function void step();
+      logic [63:0] data;
+      logic [ 7:0] control;
 
-        while (chars.size() < 8) begin
-          if (enabled && urgent.size() > 0) begin
-            append_frame(urgent.pop_front());
-          end else if (enabled && pending.size() > 0 && $time >= pending[0].ready_ps) begin
-            append_frame(pending.pop_front());
-          end else begin
-            push_char(XGMII_IDLE, 1'b1);
-          end
-        end
-        for (int lane = 0; lane < 8; lane++) begin
-          xgmii_char_t value;
-          value                = chars.pop_front();
-          data[8*lane+:8]      = value.data;
-          control[lane]        = value.control;
-          if (value.mark == 1) value.item.start_ps = $time;
-          if (value.mark == 2) begin
-            value.item.last_byte_ps = $time;
-            value.item.sent         = 1;
-            in_flight--;
-            if (listener != null && value.item.kind inside {MPACKET_EXPRESS, MPACKET_PREEMPTABLE}) begin
-              listener.ingress_done(value.item);
-            end
-          end
-        end
-        vif.rxd = data;
-        vif.rxc = control;
+      // idle word with nothing to send
+      if (chars.size() == 0 && !(enabled && (urgent.size() > 0 || (pending.size() > 0
+                                              && $time >= pending[0].ready_ps)))) begin
+        appended += 8;
+        if (gap_count < 1000) gap_count = gap_count > 992 ? 1000 : gap_count + 8;
+        vif.rxd = {8{XGMII_IDLE}};
+        vif.rxc = 8'hFF;
+        return;
       end
-    endtask
+
+      while (chars.size() < 8) begin
+        if (enabled && urgent.size() > 0) begin
+          append_frame(urgent.pop_front());
+        end else if (enabled && pending.size() > 0 && $time >= pending[0].ready_ps) begin
+          append_frame(pending.pop_front());
+        end else begin
+          push_char(XGMII_IDLE, 1'b1);
+        end
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        xgmii_char_t value;
+        value                = chars.pop_front();
+        data[8*lane+:8]      = value.data;
+        control[lane]        = value.control;
+        if (value.mark == 1) value.item.start_ps = $time;
+        if (value.mark == 2) begin
+          value.item.last_byte_ps = $time;
+          value.item.sent         = 1;
+          in_flight--;
+          if (listener != null && value.item.kind inside {MPACKET_EXPRESS, MPACKET_PREEMPTABLE}) begin
+            listener.ingress_done(value.item);
+          end
+        end
+      end
+      vif.rxd = data;
+      vif.rxc = control;
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -705,54 +708,52 @@ package arn_tb_bfm_pkg;
       return 0;
     endfunction
 
-    task run();
-      forever begin
-        logic [63:0] data;
-        logic [ 7:0] control;
-        @(negedge vif.clk);
-        time_ps = $time;
-        if (receive_side) begin
-          data    = vif.rxd;
-          control = vif.rxc;
-        end else begin
-          data    = vif.txd;
-          control = vif.txc;
-        end
-        // A reset restarts the frame count and may abandon a suspended frame
-        if (vif.rst_n !== 1'b1) begin
-          next_frame_count   = 0;
-          abandon_allowed    = 1;
-          continuations_sent = 0;
-        end
-        if (core_vif.rst_n !== 1'b1) abandon_allowed = 1;
-        if ($isunknown({data, control})) begin
-          if (vif.rst_n === 1'b1 && core_vif.rst_n === 1'b1) error("unknown value on the bus");
-          if (state == 2) end_mpacket(1);
-          state     = 0;
-          gap_count = -1;
-          continue;
-        end
-        bytes_seen += 8;
-
-        // whole idle and data words
-        if (state == 0 && control == 8'hFF && data == {8{XGMII_IDLE}}) begin
-          if (gap_count >= 0 && gap_count < 1000) begin
-            gap_count = gap_count > 992 ? 1000 : gap_count + 8;
-          end
-          continue;
-        end
-        if (state == 2 && control == 8'h00) begin
-          if (body.size() == 0) begin
-            current.first_byte_ps    = time_ps;
-            current.first_byte_cycle = core_vif.cycles;
-          end
-          for (int lane = 0; lane < 8; lane++) body.push_back(data[8*lane+:8]);
-          continue;
-        end
-
-        for (int lane = 0; lane < 8; lane++) take(data[8*lane+:8], control[lane], lane);
+    // One word a falling edge, called by the testbench top
+    function void step();
+      logic [63:0] data;
+      logic [ 7:0] control;
+      time_ps = $time;
+      if (receive_side) begin
+        data    = vif.rxd;
+        control = vif.rxc;
+      end else begin
+        data    = vif.txd;
+        control = vif.txc;
       end
-    endtask
+      // A reset restarts the frame count and may abandon a suspended frame
+      if (vif.rst_n !== 1'b1) begin
+        next_frame_count   = 0;
+        abandon_allowed    = 1;
+        continuations_sent = 0;
+      end
+      if (core_vif.rst_n !== 1'b1) abandon_allowed = 1;
+      if ($isunknown({data, control})) begin
+        if (vif.rst_n === 1'b1 && core_vif.rst_n === 1'b1) error("unknown value on the bus");
+        if (state == 2) end_mpacket(1);
+        state     = 0;
+        gap_count = -1;
+        return;
+      end
+      bytes_seen += 8;
+
+      // whole idle and data words
+      if (state == 0 && control == 8'hFF && data == {8{XGMII_IDLE}}) begin
+        if (gap_count >= 0 && gap_count < 1000) begin
+          gap_count = gap_count > 992 ? 1000 : gap_count + 8;
+        end
+        return;
+      end
+      if (state == 2 && control == 8'h00) begin
+        if (body.size() == 0) begin
+          current.first_byte_ps    = time_ps;
+          current.first_byte_cycle = core_vif.cycles;
+        end
+        for (int lane = 0; lane < 8; lane++) body.push_back(data[8*lane+:8]);
+        return;
+      end
+
+      for (int lane = 0; lane < 8; lane++) take(data[8*lane+:8], control[lane], lane);
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------

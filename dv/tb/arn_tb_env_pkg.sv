@@ -565,6 +565,10 @@ package arn_tb_env_pkg;
     static longint                 watchdog_cycles;
     static longint                 clock_shift_ps[NUM_PORTS];
 
+    // Drivers and monitors of the lines, stepped by the testbench top
+    static arn_tb_env              active;
+    static bit                     lines_running;
+
     string            name;
     string            out_dir;
     arn_ref_model     model;
@@ -776,14 +780,9 @@ package arn_tb_env_pkg;
     // -------------------------------------------------------------------------
     task start();
       axil.init();
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        automatic int port = p;
-        fork
-          drivers[port].run();
-          monitors[port].run();
-          rx_monitors[port].run();
-        join_none
-      end
+      foreach (drivers[p]) drivers[p].begin_run();
+      active        = this;
+      lines_running = 1;
       fork
         cpu_master.run();
         cpu_slave.run();

@@ -964,7 +964,10 @@ package arn_tb_isolation_pkg;
         for (int k = 0; k < counts[i]; k++) void'(send_one(ingress[i], FRAME_SIZE, 0));
         total += counts[i];
       end
-      env.wait_cycles(int'(real'(128 * (FRAME_SIZE + 20)) * 0.8 / 2.2222) + 20_000);
+      // The last frame reaches its queue within a microsecond of its last
+      // byte, so 2,000 cycles after the drivers finish leave ample margin.
+      while (!env.ingress_idle()) env.wait_cycles(16);
+      env.wait_cycles(2_000);
       env.read_queue_drops(drops);
       check(drops == 0, $sformatf("%0d frames refused while the gates were closed", drops));
       read_sch(SCH_CREDIT + 24'(4 * 5), value);

@@ -80,6 +80,15 @@ module arn_tb_top;
       u_xgmii_if.rxc   = 8'hFF;
       arn_tb_env::xgmii_vif[p] = u_xgmii_if;
     end
+
+    // Driver first, so that the receive monitor sees the word just driven
+    always @(negedge xgmii_clk[p]) begin
+      if (arn_tb_env::lines_running) begin
+        arn_tb_env::active.drivers[p].step();
+        arn_tb_env::active.monitors[p].step();
+        arn_tb_env::active.rx_monitors[p].step();
+      end
+    end
   end
 
   // cycle count for the testbench, cleared by the initial block below
