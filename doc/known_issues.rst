@@ -253,17 +253,26 @@ below.
   least 126 minutes. The two-core run was not made. The largest items are
   the 67 mutant rows (5,185 CPU seconds), the default tests (2,991), the
   unit builds (1,729) and the three model builds (1,689). A mutant row of a
-  heavy unit rebuilds most of it in CI, and a row of an equivalent mutant
-  runs the whole unit test (row M03, 226 CPU seconds). The same rows took
-  far less on a machine shared with other builds, one row at a time after
-  their unit's build (``make mutant-M14`` 33 CPU seconds against 165 in CI,
-  M16 22 against 137, M03 97 against 226, M07 98 against 158), because
-  there a row took most of its objects from the compiler cache. Why CI
-  recompiles more is
-  not known. GCC writes a different precompiled header on every run, and
-  the compiler cache hashes that header into every object, so a row whose
-  header is compiled again rather than taken from the cache misses on every
-  file. A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
+  heavy unit rebuilt most of it in CI, and a row of an equivalent mutant
+  runs the whole unit test (row M03, 226 CPU seconds).
+* The compiler cache misses of the CI mutant rows were not reproduced. Run
+  as in CI, with an empty cache and ``make unit-build-bm`` first,
+  ``make mutant-M14`` took 38 of its 41 compiles from the cache and 23 CPU
+  seconds, against 165 in CI. GCC writes a different precompiled header on
+  every compile, and the cache hashed that header into every object, so a
+  row whose header was compiled again missed on every object. With the two
+  header entries of the ``bm`` model removed from the cache,
+  ``make mutant-M16`` missed on 36 of 41 compiles and took 193 CPU seconds.
+  Each header now carries a checksum of its preprocessed text, which the
+  cache hashes in its place, and the same run of M16 missed on 3 and took
+  41 CPU seconds. Which entries the CI run lost is not known, because its
+  cache was not inspected. It may have been evicted at the default size of
+  5 GiB, which is now raised to 20 GiB. A row that adds or removes a
+  variable of the model changes the model's header and still rebuilds its
+  whole unit, as ``make mutant-M22`` does (84 CPU seconds, against 117 for
+  ``make unit-build-sched``), because its index past the end of ``raised``
+  adds a random-value variable to each credit instance.
+* A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
   20.5, M34 14.2), since its test sequence calls the line sender as class
   methods, which Verilator does not inline. Because the testbench module
   holds a class, Verilator keeps it apart from the model's root, and

@@ -188,12 +188,13 @@ def unit_sources(unit):
 
 
 def copy_tree(unit, work):
-    """Copy what a unit run reads: the RTL, the unit's testbench, the make and
-    check scripts, the coverage configuration of every model build, the
-    known-issues list that check.sh consults and the table, from which the
-    Makefile takes the unit's build options."""
+    """Copy what a unit run reads: the RTL, the unit's testbench, the make,
+    check and compiler cache scripts, the coverage configuration of every
+    model build, the known-issues list that check.sh consults and the table,
+    from which the Makefile takes the unit's build options."""
     items = ["rtl", "Makefile", os.path.join("scripts", "check.sh"),
-             os.path.join("scripts", "unit_model.sh"), COVERAGE_CONFIG, KNOWN,
+             os.path.join("scripts", "unit_model.sh"), os.path.join("scripts", "objcache.sh"),
+             COVERAGE_CONFIG, KNOWN,
              TABLE] + unit_sources(unit)
     for item in items:
         target = os.path.join(work, item)
