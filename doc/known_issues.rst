@@ -264,14 +264,22 @@ below.
   header entries of the ``bm`` model removed from the cache,
   ``make mutant-M16`` missed on 36 of 41 compiles and took 193 CPU seconds.
   Each header now carries a checksum of its preprocessed text, which the
-  cache hashes in its place, and the same run of M16 missed on 3 and took
-  41 CPU seconds. Which entries the CI run lost is not known, because its
+  cache hashes in its place, and the same run of M16 compiled only its two
+  headers and one object and took 41 CPU seconds. Which entries the CI run lost is not known, because its
   cache was not inspected. It may have been evicted at the default size of
   5 GiB, which is now raised to 20 GiB. A row that adds or removes a
   variable of the model changes the model's header and still rebuilds its
   whole unit, as ``make mutant-M22`` does (84 CPU seconds, against 117 for
   ``make unit-build-sched``), because its index past the end of ``raised``
-  adds a random-value variable to each credit instance.
+  adds a random-value variable to each credit instance. Six rows change the
+  header (M01, M04, M20, M22, M26 and M62), found by comparing each row's
+  Verilator output with that of its unit.
+* A ``mac`` row is spent in simulation. ``make mutant-M05`` took 145 CPU
+  seconds, of which the unit run took 135 before an assertion stopped it.
+  Verilator emits an assertion-control query for every assertion whether
+  or not the testbench calls ``$assertoff`` (the ``bm`` model, whose
+  testbench never does, holds 86), so the testbench cannot remove the
+  queries from that run.
 * A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
   20.5, M34 14.2), since its test sequence calls the line sender as class
   methods, which Verilator does not inline. Because the testbench module
