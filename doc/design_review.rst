@@ -486,10 +486,14 @@ listed in the following table.
        against 0.5 us on ports 0 to 7.
      - medium
      - A tie goes to the first channel at or after the one that follows the
-       last port channel served (Arnhem-TSN Buffer Manager, section 5).
-     - ``make unit-bm.tie_turns``: every port
-       channel saturated with equal room, 9,635 words read in 10,000 cycles
-       against 6,633 with ties to the lower channel. The phase still fails
-       on the spread between channels (known-issues list). ``make top-large.port_overload``: the median latency of a
-       69-byte frame is 532 to 590 ns on every port, and the test still
-       fails on its per-port floors (known-issues list).
+       last port channel served. The word that the editor holds back in a
+       frame whose edit removes bytes is not counted as pending, so such a
+       channel ranks by its room and takes its turn (Arnhem-TSN Buffer
+       Manager, section 5).
+     - ``make unit-bm-tie_turns``: every port channel saturated with equal
+       room, 600 to 604 words each and 9,635 in all in 10,000 cycles,
+       against a floor of 572 (95% of the mean). With the held word
+       counted the channels read 12 to 1,214 words each, and with ties to
+       the lower channel 1 to 1,421. ``make top-large.port_overload``: the
+       median latency of a 69-byte frame is 532 to 590 ns on every port,
+       and the test still fails on its per-port floors (known-issues list).

@@ -55,17 +55,6 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``unit-bm-tie_turns``
-     - The phase ``tie turns`` of the buffer manager unit testbench runs as a
-       check of its own (the unit model with ``+tie_turns``), because as the
-       last phase of ``make unit-bm`` it would count every mutant row of the unit
-       as killed. With every transmit FIFO drained a word a cycle and all
-       queues opened at once, the port channels that held a job in at least
-       99% of the 10,000-cycle window read 9,635 words, between 12 and 1,214
-       each, against a floor of 95% of their mean. With ties to the lower
-       channel the same phase read 6,633 words, between 1 and 1,421 each.
-       The cause of the remaining spread, in the reader or in the job and
-       room model of the testbench, is not located.
 
 2 Features not yet built
 ========================

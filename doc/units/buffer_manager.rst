@@ -438,22 +438,45 @@ eligible in a cycle when all of the following hold:
 * for the last cell of a multicast copy, or for a discard, a release credit is free,
 * for the first cell of a frame on a port channel, the port is busy or a frame start is open (section 5.1).
 
-``tx_free`` is registered at the input, and ``pending`` counts the words read
-for the channel and not yet reported on ``edit_bm_tx_write``. The test leaves
-two entries to spare, one because the room reported can lag
-``edit_bm_tx_write`` by a cycle and one for the input register. The increment
-``e`` is 1, or 2 for the last cell of a frame whose edit adds a word, or 0 for
-the last cell of a frame whose edit removes a word, and it is taken as 2 for
-a channel whose job FIFO was empty. The room test is registered, which adds
-no lag of its own, because a channel read in one cycle is not eligible in the
-next, even after the last cell of a frame. The editor must write exactly ``ceil((length + delta) / 32)`` words per
-frame, with ``delta`` of +4 for ``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for
-``RTAG_INSERT`` and -6 for ``RTAG_STRIP``.
+``tx_free`` is registered at the input, and ``pending`` counts the words that
+the editor owes the channel for the cells already read and has not yet
+reported on ``edit_bm_tx_write``. The test leaves two entries to spare, one
+because the room reported can lag ``edit_bm_tx_write`` by a cycle and one for
+the input register. The room test is registered, which adds no lag of its
+own, because a channel read in one cycle is not eligible in the next, even
+after the last cell of a frame. The editor must write exactly
+``ceil((length + delta) / 32)`` words per frame, with ``delta`` of +4 for
+``VLAN_ADD``, -4 for ``VLAN_STRIP``, +6 for ``RTAG_INSERT`` and -6 for
+``RTAG_STRIP``.
+
+The increment ``e`` is the number of words that the editor writes for the
+cell, as given in the following table, and it is taken as 2 for a channel
+whose job FIFO was empty.
+
+=============================================================== =======
+Cell                                                            ``e``
+=============================================================== =======
+First cell of a frame whose edit removes bytes                  0
+Last cell of a frame whose edit adds a word                     2
+Last cell of a frame whose edit removes bytes, same word count  2
+Last cell of a frame whose edit removes a word                  1
+Any other cell                                                  1
+=============================================================== =======
+
+The editor runs one word behind in a frame whose edit removes bytes, so it
+holds the first word until the next cell arrives and writes it then. The held
+word is not counted in ``pending``, because it is written only when the
+channel is read again. Counted, it would rank the channel one word below its
+room for the whole frame, and while the transmit FIFOs are empty such a
+channel would lose every tie.
 
 Among the eligible port channels the one with the largest ``tx_free - pending``
 is served. A tie goes to the first channel at or after the one that follows
 the last port channel served, wrapping round, so ports whose FIFOs show the
-same room take turns. The channels are compared pairwise and the order is
+same room take turns. With every transmit FIFO drained a word a cycle and
+4,000-byte copies with random edits waiting for every port channel, the 16
+port channels read 600 to 604 words each in 10,000 cycles (``make
+unit-bm-tie_turns``). The channels are compared pairwise and the order is
 registered, so a choice ranks them by the values and the turn of the previous
 cycle, while the eligibility tests use the current ones. The CPU
 channel is served when no port channel is eligible, and ahead of the port

@@ -214,16 +214,22 @@ module arn_bm_reader
     end
   end
 
+  // The editor holds the first word of a frame whose edit removes bytes until
+  // the next cell arrives, so that read writes nothing and the last read also
+  // writes the tail word. Counting the held word as pending would rank the
+  // channel one word low for the whole frame and starve it in ties.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic bank_ok;
       logic needs_credit;
+      logic runs_behind;
       next_cell[c]   = started_q[c] ? cell_q[c] : job[c].job.desc.head;
       next_remain[c] = started_q[c] ? remain_q[c] : job[c].job.desc.length;
       next_last[c]   = next_remain[c] <= frame_len_t'(WORD_BYTES);
       is_discard[c]  = job[c].job.discard;
-      extra[c]       = 2'd1 + 2'(next_last[c] && job[c].grows)
-                     - 2'(next_last[c] && job[c].shrinks);
+      runs_behind    = job[c].shrinks || (job[c].tail_slot && !job[c].grows);
+      extra[c]       = 2'd1 + 2'(next_last[c] && job[c].tail_slot)
+                     - 2'(!started_q[c] && runs_behind);
       bank_ok        = !(write_ram_valid_s1 && (write_ram_bank_s1 == next_cell[c].bank));
       room_ok[c]     = room_ok_q[c];
       needs_credit   = is_discard[c] || (next_last[c] && job[c].job.desc.multicast);

@@ -1498,9 +1498,8 @@ module tb_bm;
     run_busy_port();
     check_quiet("busy port");
 
-    // Port channels of equal room taking turns. The phase fails today and
-    // runs only with +tie_turns, because a failing last phase would count
-    // every mutant of this unit as killed.
+    // port channels of equal room taking turns, run only with +tie_turns as
+    // a check of its own
     if ($test$plusargs("tie_turns")) begin
       run_tie_turns();
       check_quiet("tie turns");
@@ -1714,7 +1713,9 @@ module tb_bm;
   // Long frames to every port wait on closed queues, then all open at once.
   // The transmit FIFOs drain a word a cycle, so the port channels show the
   // same room whenever their own reads have reached the editor, and the
-  // reader breaks the ties by its turn (Buffer Manager, section 5). Every
+  // reader breaks the ties by its turn (Buffer Manager, section 5). The
+  // random edits remove bytes from three frames in eight, whose first
+  // word the editor holds until the next read of the channel. Every
   // port channel that held a job in all but one percent of the window must
   // get at least TURN_FLOOR percent of the mean words of those channels.
   task automatic run_tie_turns();
