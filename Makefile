@@ -189,8 +189,8 @@ $(UNIT_CASES): unit-%: unit-build-$$(firstword $$(subst ., ,$$*))
 $(addprefix unit-,$(UNIT_SPLIT)): unit-%: $$(addprefix unit-$$*.,$$(call unit_cases,$$*))
 
 # The tie-turns phase of the buffer manager runs as a check of its own, on the
-# unit's model, so that its known failure does not count as a kill for the
-# unit's mutant rows. Its coverage is not merged.
+# unit's model, so the unit's mutant rows do not run it. Its coverage is not
+# merged.
 unit-bm-tie_turns: unit-build-bm
 	@if [ -f build/results/unit-bm-build.pass ]; then \
 	  $(CHECK) unit-bm-tie_turns --sim -- build/unit/bm/Vtb_bm $(SIM_ARGS) +tie_turns \
