@@ -487,7 +487,7 @@ listed in the following table.
      - medium
      - A tie goes to the first channel at or after the one that follows the
        last port channel served (Arnhem-TSN Buffer Manager, section 5).
-     - ``make unit-bm.tie_turns``: every port
+     - ``make unit-bm-tie_turns``: every port
        channel saturated with equal room, 9,635 words read in 10,000 cycles
        against 6,633 with ties to the lower channel. The phase still fails
        on the spread between channels (known-issues list). ``make top-large.port_overload``: the median latency of a
