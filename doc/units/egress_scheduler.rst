@@ -20,7 +20,7 @@ Module                   Function
 ``arn_sch_gate``         Gate control engine: list windows, commit and
                          search control, bank swap
 ``arn_sch_gate_cycle``   Cycle planner: cycle ends and the change decision
-``arn_sch_gate_entry``   Entry prefetch and close-time pipeline
+``arn_sch_gate_entry``   Entry prefetch and close-offset pipeline
 ``arn_sch_gate_queue``   Queue of prepared gate events
 ``arn_sch_gate_open``    Gate states, open time left, opening lead, list hold
 ``arn_sch_commit``       Copy and backward open-time sweep of a list
@@ -358,14 +358,16 @@ GATE_STATUS.RESYNC is high during that time.
 ----------------------------
 
 When an entry is prefetched, the engine computes for each class whose gate
-it opens the absolute time at which the gate next closes: the entry's start
-plus its open time, if that is before the end of the cycle. Otherwise the
-class is open to the end of the cycle and the close time is the end of the
-cycle plus the open time that follows entry 0 of the list of the next cycle.
-That is the new list while a change is pending for the end of this cycle, so
-the open time wraps through the cycle and into the next list. If entry 0 of
-the next list keeps the class open to the end of its own cycle, the class
-has no close in sight and its open time is unlimited.
+it opens the time at which the gate next closes, as an offset from the
+entry's start: its open time, if the entry's start plus that time is before
+the end of the cycle. Otherwise the class is open to the end of the cycle
+and the close is the end of the cycle plus the open time that follows entry
+0 of the list of the next cycle. That is the new list while a change is
+pending for the end of this cycle, so the open time wraps through the cycle
+and into the next list. If entry 0 of the next list keeps the class open to
+the end of its own cycle, the class has no close in sight and its open time
+is unlimited. The offset is below a cycle time plus its extension and one
+open time, which is less than 3 s, and it is held in 32 bits.
 
 Entries of the cycle that ends at a pending change are prepared with the
 new list's entry 0, so their closes follow the schedule through the change.
@@ -375,7 +377,7 @@ pending, such an entry's close at or after ConfigChangeTime, and its
 unlimited open time, are replaced by ConfigChangeTime itself. This is never
 later than the schedule's close, whatever the new list does, and earlier by
 at most the time that the new list keeps the class open. The replacement
-takes effect two core cycles after ConfigPending rises. While no list is
+takes effect three core cycles after ConfigPending rises. While no list is
 operational and a first list is pending, every class open under ADMIN_GATE
 takes ConfigChangeTime as its close in the same way. A time step, a
 replacement before the first list starts and clearing GATE_ENABLED empty
@@ -388,6 +390,22 @@ In every cycle the engine forms, per class, the open time left at the pins,
 in nanoseconds, stopping at 0 and at 2^32 - 1. The time of the cycle before
 is taken, registered at the input, and 3 ns bound the core period that it
 lags (2.222 ns at the reset increment of the time base).
+
+The open time is formed from the close offset less the time since the
+event. The time since an event, plus ``LATENCY_SPREAD + 3 ns``, is formed
+from the registered time ``T(n - 2)`` as the event enters the queue, exactly
+from one second before the event to four seconds after it. In every later
+cycle it is advanced by the step ``T(n - 1) - T(n - 2)`` of the time base,
+registered from the input as nanoseconds modulo 512, and it stops once it
+reaches 2^32 ns, past every close. In cycle ``n`` the open time subtracts
+that step as well, so it uses ``T(n - 1)`` as above. The step is exact
+because a second is a multiple of 512 ns and the time base advances by less
+than 512 ns a cycle. After a time step the times since the events are wrong
+until the next event fires, and the list is stopped with all gates closed
+until then (section 5.6). For the replacement by ConfigChangeTime, the
+change is taken as an offset from each entry's start, which is the time since
+the entry plus ConfigChangeTime less the time. That difference is formed
+once for all entries.
 
 6 Fit and Guard Band
 ====================

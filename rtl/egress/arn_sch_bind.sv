@@ -139,14 +139,16 @@ bind arn_sch_gate_queue arn_sch_gate_queue_checker #(
   .COUNT_W (COUNT_W),
   .PTR_W   (PTR_W)
 ) u_queue_checker (
-  .core_clk   (core_clk),
-  .core_rst_n (core_rst_n),
-  .flush      (gate_queue_flush),
-  .push       (push),
-  .pop        (pop),
-  .count_q    (count_q),
-  .read_q     (read_q),
-  .write_q    (write_q),
-  .fire       (queue_gate_fire),
-  .skip       (queue_gate_skip)
+  .core_clk     (core_clk),
+  .core_rst_n   (core_rst_n),
+  .flush        (gate_queue_flush),
+  .push         (push),
+  .pop          (pop),
+  .count_q      (count_q),
+  .read_q       (read_q),
+  .write_q      (write_q),
+  .write_slot_q (write_slot_q),
+  .full_q       (full_q),
+  .fire         (queue_gate_fire),
+  .skip         (queue_gate_skip)
 );

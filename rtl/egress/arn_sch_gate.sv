@@ -135,7 +135,9 @@ module arn_sch_gate
   /* verilator lint_off UNUSEDSIGNAL */
   gate_event_t [1:0]                  nx_pair;                // closes are taken with their terms
   /* verilator lint_on UNUSEDSIGNAL */
-  close_t      [RING-1:0][NUM_CLASSES-1:0] ring_close;
+  close_off_t  [RING-1:0][NUM_CLASSES-1:0] ring_close;
+  offset_t     [RING-1:0]             ring_elapsed;
+  step_t                              ring_step;
   class_mask_t [RING-1:0]             ring_clamp;
   ring_index_t                        ring_read;
   ring_index_t                        ring_second;
@@ -557,8 +559,8 @@ module arn_sch_gate
     .gate_queue_flush              (flush),
     .gate_queue_pending            (pending_q),
     .gate_queue_change             (change_adj_q),
+    .gate_queue_change_load        (change_load),
     .gate_queue_spread_cycle       (spread_cycle_q),
-    .gate_queue_second_less_spread (second_less_spread_q),
     .tb_ptp_time                   (tb_ptp_time),
     .entry_queue_valid             (entry_valid),
     .entry_queue_event             (entry_event),
@@ -569,6 +571,8 @@ module arn_sch_gate
     .queue_gate_skip               (skip),
     .queue_gate_hold_event         (hold_event),
     .queue_gate_ring_close         (ring_close),
+    .queue_gate_ring_elapsed       (ring_elapsed),
+    .queue_gate_step               (ring_step),
     .queue_gate_ring_clamp         (ring_clamp),
     .queue_gate_read               (ring_read),
     .queue_gate_second             (ring_second),
@@ -632,6 +636,8 @@ module arn_sch_gate
     .queue_open_gates             (fired_gates),
     .queue_open_unlimited         (fired_unlimited),
     .queue_open_ring_close        (ring_close),
+    .queue_open_ring_elapsed      (ring_elapsed),
+    .queue_open_step              (ring_step),
     .queue_open_ring_clamp        (ring_clamp),
     .queue_open_read              (ring_read),
     .queue_open_second            (ring_second),

@@ -1,5 +1,5 @@
 // =============================================================================
-// arn_sch_gate_entry.sv : entry prefetch and close-time pipeline
+// arn_sch_gate_entry.sv : entry prefetch and close-offset pipeline
 // =============================================================================
 
 module arn_sch_gate_entry
@@ -127,7 +127,7 @@ module arn_sch_gate_entry
   logic                                 s3_valid_q;
   offset_sum_t                          s3_at_q;
   offset_sum_t                          s3_hold_q;
-  offset_sum_t [NUM_CLASSES-1:0]        s3_close_q;
+  close_off_t  [NUM_CLASSES-1:0]        s3_close_q;
   entry_state_t                         s3_state_q;
   logic                                 s3_swap_q;
   logic                                 s3_aware_q;
@@ -136,7 +136,7 @@ module arn_sch_gate_entry
   logic                                 s4_valid_q;
   offset_fold_t                         s4_at_q;
   offset_fold_t                         s4_hold_q;
-  offset_fold_t [NUM_CLASSES-1:0]       s4_close_q;
+  close_off_t  [NUM_CLASSES-1:0]        s4_close_q;
   entry_state_t                         s4_state_q;
   logic                                 s4_swap_q;
   logic                                 s4_aware_q;
@@ -378,8 +378,10 @@ module arn_sch_gate_entry
   end
 
   // ---------------------------------------------------------------------------
-  // Absolute times
+  // Event times and closes after the event
   // ---------------------------------------------------------------------------
+  // A close lies less than a cycle time plus its extension and one open
+  // time after its entry, so below 3 s.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       s3_valid_q     <= 1'b0;
@@ -413,7 +415,7 @@ module arn_sch_gate_entry
       s3_aware_q     <= s2_aware_q;
       s3_unlimited_q <= s2_unlimited_q;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        s3_close_q[c] <= offset_add(s2_start_q, s2_close_q[c]);
+        s3_close_q[c] <= CLOSE_W'(s2_close_q[c] - s2_off_q);
       end
 
       s4_valid_q     <= s3_valid_q;
@@ -424,7 +426,7 @@ module arn_sch_gate_entry
       s4_aware_q     <= s3_aware_q;
       s4_unlimited_q <= s3_unlimited_q;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        s4_close_q[c] <= offset_fold(s3_close_q[c]);
+        s4_close_q[c] <= s3_close_q[c];
       end
 
       s5_valid_q                <= s4_valid_q;
@@ -435,7 +437,7 @@ module arn_sch_gate_entry
       s5_event_q.aware          <= s4_aware_q;
       s5_event_q.unlimited      <= s4_unlimited_q;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        s5_event_q.close[c] <= offset_finish(s4_close_q[c]);
+        s5_event_q.close[c] <= s4_close_q[c];
       end
     end
   end

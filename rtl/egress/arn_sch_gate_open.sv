@@ -31,7 +31,9 @@ module arn_sch_gate_open
   input  gate_op_t                          queue_open_hold_op,
   input  class_mask_t                       queue_open_gates,
   input  class_mask_t                       queue_open_unlimited,
-  input  close_t      [RING-1:0][NUM_CLASSES-1:0] queue_open_ring_close,
+  input  close_off_t  [RING-1:0][NUM_CLASSES-1:0] queue_open_ring_close,
+  input  offset_t     [RING-1:0]            queue_open_ring_elapsed,
+  input  step_t                             queue_open_step,
   input  class_mask_t [RING-1:0]            queue_open_ring_clamp,
   input  ring_index_t                       queue_open_read,
   input  ring_index_t                       queue_open_second,
@@ -141,12 +143,13 @@ module arn_sch_gate_open
   assign open_change = open_left(change_close_q, now_q, now_sec_next_q);
 
   // The open time of every event in the ring is formed in place and then
-  // picked, which keeps the ring pointers off the wide close terms.
+  // picked, which keeps the ring pointers off the adders.
   always_comb begin
     for (int p = 0; p < RING; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         open_ring[p][c] = queue_open_ring_clamp[p][c] ? open_change
-                          : open_left(queue_open_ring_close[p][c], now_q, now_sec_next_q);
+                          : open_after(queue_open_ring_close[p][c], queue_open_ring_elapsed[p],
+                                       queue_open_step);
       end
     end
   end
@@ -179,6 +182,19 @@ module arn_sch_gate_open
       end
     end
   end
+
+  // The close after its event, less the time since the event and the spread
+  // (elapsed) and the last step of the time base.
+  function automatic open_ns_t open_after(close_off_t close, offset_t elapsed, step_t step);
+    logic signed [LEFT_W-1:0] left;
+    left = LEFT_W'(close) - LEFT_W'(elapsed) - LEFT_W'(step);
+    if (left[LEFT_W-1]) begin
+      return '0;
+    end else if (left[LEFT_W-2:OPEN_W] != '0) begin
+      return '1;
+    end
+    return left[OPEN_W-1:0];
+  endfunction
 
   // The seconds are only compared, and one subtract of the time's
   // nanoseconds remains.

@@ -19,10 +19,15 @@ package arn_sch_gate_pkg;
   localparam int READ_DEPTH  = 3;
   localparam int SEQ_W       = 2;
   localparam int CYCLE_BOUND = 3;                              // ns, bound on one core period
+  localparam int CLOSE_W     = 32;                             // close after its event, ns, below 3 s
+  localparam int TIME_STEP_W = 9;                              // time base step, ns modulo 512
+  localparam int LEFT_W      = OFF_W + 2;
 
   typedef logic signed [OFF_W-1:0] offset_t;
   typedef logic [RING_W-1:0]       ring_index_t;
   typedef logic [SEQ_W-1:0]        slot_seq_t;
+  typedef logic [CLOSE_W-1:0]      close_off_t;
+  typedef logic [TIME_STEP_W-1:0]  step_t;
 
   // ---------------------------------------------------------------------------
   // Cycle and event records
@@ -45,6 +50,7 @@ package arn_sch_gate_pkg;
     ns_t       [NUM_CLASSES-1:0] follow;
   } list_head_t;
 
+  // closes are kept as offsets from the event
   typedef struct packed {
     sched_time_t                          at;
     sched_time_t                          hold_at;
@@ -52,10 +58,10 @@ package arn_sch_gate_pkg;
     logic                                 swap;
     logic                                 aware;               // closes formed with the change planned
     class_mask_t                          unlimited;
-    sched_time_t [NUM_CLASSES-1:0]        close;
+    close_off_t  [NUM_CLASSES-1:0]        close;
   } gate_event_t;
 
-  // close time of a class with the terms of its open time formed ahead
+  // close time of the change with the terms of its open time formed ahead
   typedef struct packed {
     sched_time_t        at;
     logic signed [33:0] left_same;                             // ns less the spread
@@ -142,6 +148,34 @@ package arn_sch_gate_pkg;
       return ns + OFF_W'(NS_PER_SEC);
     end else if (d.sec == SEC_W'(2)) begin
       return ns + OFF_W'(2 * longint'(NS_PER_SEC));
+    end
+    return {1'b0, {(OFF_W - 1){1'b1}}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Time after an event as a saturated offset, in one step
+  // ---------------------------------------------------------------------------
+  // Exact from one second before the event to four seconds after it, which
+  // holds every close of the event. Every seconds case has its own adder,
+  // so that the seconds difference only steers a mux. Term k adds k - 1
+  // seconds and any further amount the caller folds in.
+  localparam int REL_CASES = 5;
+
+  typedef offset_t [REL_CASES-1:0] rel_terms_t;
+
+  function automatic offset_t time_rel(sched_time_t a, sched_time_t b, rel_terms_t terms);
+    logic [SEC_W-1:0] gap;
+    offset_t          base [REL_CASES];
+    gap = a.sec - b.sec;
+    for (int k = 0; k < REL_CASES; k++) begin
+      base[k] = OFF_W'(a.ns) - OFF_W'(b.ns) + terms[k];
+    end
+    if (gap == '1) begin
+      return base[0];
+    end else if (gap[SEC_W-1]) begin
+      return {1'b1, {(OFF_W - 1){1'b0}}};
+    end else if (gap[SEC_W-1:2] == '0) begin
+      return base[gap[1:0] + 1];
     end
     return {1'b0, {(OFF_W - 1){1'b1}}};
   endfunction

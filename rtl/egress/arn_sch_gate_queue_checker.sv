@@ -19,6 +19,8 @@ module arn_sch_gate_queue_checker
   input logic [COUNT_W-1:0] count_q,
   input logic [PTR_W-1:0]   read_q,
   input logic [PTR_W-1:0]   write_q,
+  input logic [RING-1:0]    write_slot_q,
+  input logic               full_q,
   input logic               fire,
   input logic               skip
 );
@@ -40,6 +42,16 @@ module arn_sch_gate_queue_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     PTR_W'(write_q - read_q) == PTR_W'(count_q))
   else $error("gate event queue pointers disagree with the count");
+
+  a_write_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    write_slot_q == RING'(1) << write_q)
+  else $error("gate event queue write slot disagrees with its pointer");
+
+  a_full_copy :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    full_q == (32'(count_q) == QUEUE_DEPTH))
+  else $error("gate event queue full flag disagrees with the count");
 
   a_skip_after_fire :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
