@@ -224,29 +224,20 @@ below.
   that path is derived only. The scheduler latency probe cannot see
   ``TX_ENABLE``, so frames held by a cleared ``TX_ENABLE`` are reported as
   late and fail a run only with ``+sch_latency``.
-* The egress scheduler has 145,910 cells against an aim of 60,000 (``syn/synth.sh
-  -b default arn_egress_scheduler``, broken down in Arnhem-TSN Synthesis and
-  Timing, section 3.4). The gate engine takes 71% of them, mostly for the
-  full PTP close time of every class in each prepared event and the open
-  time formed from each of them in every cycle. Versions that keep the
-  closes as 32-bit offsets from their event are not in the RTL. The first
-  formed the time since each event from the time base input and had
-  119,019 cells, with 89 ps missing on register paths and 607 ps on port
-  paths. The second formed that time from the registered time base, one
-  cycle later, and subtracted the registered step of the time base in the
-  open time, so the open time stays exact (Egress Scheduler, section 5.7).
-  It had 122,475 cells and met the port paths, but missed by 88 ps on
-  register paths, from the write of an event into the queue through the
-  time since that event (one difference of PTP times for each of the four
-  queue places). Its unit testbench and the top-level gate tests passed.
-  With separate adders for the event being written, so that the write only
-  steers a mux behind them, the same design met the core clock with 10 ps
-  to spare at 123,662 cells, but that form has not been through the tests.
-  Even then the unit is about twice the aim. The rest of the gate engine
-  (entry pipeline about 21,000 cells, event queue about 21,500, open time
-  about 17,000), the selection (about 21,500) and the guard hold (about
-  8,000) would all have to shrink. The eight fit products of the selection
-  and the eight credit-based shapers were not changed.
+* The egress scheduler has 115,861 cells against an aim of 60,000
+  (``syn/synth.sh -b default arn_egress_scheduler``, broken down in
+  Arnhem-TSN Synthesis and Timing, section 3.4), down from 145,910 when
+  every prepared event carried the full PTP close time of each class. The
+  closes are now 32-bit offsets from their event, and the time since each
+  event is formed once as the event is written and then advanced by the step
+  of the time base (Egress Scheduler, section 5.7). The gate engine still
+  takes 62% of the unit in the breakdown. To reach the aim, the entry
+  pipeline (about 21,000 cells, eight closes carried through five stages),
+  the open-time stage (about 17,000, a subtract of three terms for each of
+  the 32 closes in every cycle), the event queue (about 16,000), the
+  selection (about 21,500) and the guard hold (about 8,000) would all have
+  to shrink. The eight fit products of the selection and the eight
+  credit-based shapers were not changed.
 * CI misses its 90-minute aim and its 120-minute limit on two cores.
   ``.ci/run`` on a clean clone with an empty home took 33.5 minutes on
   eight cores, and its checks 15,108 CPU seconds, so two cores need at
@@ -473,7 +464,7 @@ not fixed.
 * An event prepared before a configuration change was planned takes
   ConfigChangeTime as its close while the change is pending, as does a class
   open under ``ADMIN_GATE`` while a first list is pending. The close is early
-  when the new list keeps the class open. The clamp takes effect two core
+  when the new list keeps the class open. The clamp takes effect three core
   cycles after ConfigPending rises.
 * A cycle shorter than 5 core cycles (12 ns), or than its started entries
   plus 3 core cycles when later entries are skipped, makes transitions late,
@@ -489,7 +480,9 @@ not fixed.
 * The list hold does not follow addFragSize, so ``HOLD_ADVANCE`` must grow
   by 102.4 ns for each addFragSize step (Egress Scheduler, section 7.1).
 * A write of ``LATENCY_SPREAD`` acts only on events prepared after it, so the
-  event in force and up to three queued events keep the old value.
+  event in force and up to three queued events keep the old value. Their
+  clamp to a pending change compares a close with the old value against
+  ConfigChangeTime with the new one.
 * After a port or core reset, a preemptable frame picked before the flush
   whose first word reaches the transmit FIFO after the joint reset is sent
   untracked, and the guard hold judges the wrong frame until the preemptable
@@ -515,18 +508,18 @@ not fixed.
   for the longest frame its ports send. The wait itself is not shortened.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
-* The scheduler meets the core clock by only 102 ps on register paths, on
-  the guard hold path from ``write_ptr_q`` to ``remain_q``, and by 58 ps on
+* The scheduler meets the core clock by only 36 ps on register paths, on
+  the selection's fit path from ``config_q`` to ``fit_ns_q``, and by 73 ps on
   port paths, from ``tb_ptp_time`` to ``step_raw_q``
   (``syn/synth.sh -b default arn_egress_scheduler``).
 
 4.6 Management, statistics and editor
 -------------------------------------
 
-* No mutant is waived. M20 and M63 are proved equivalent with Yosys by
+* No mutant is waived. M20 is proved equivalent with Yosys by
   ``scripts/mutants.py prove``, which takes the matched state of both sides
   as equal at the start and models the asynchronous resets as synchronous.
-  These proofs are not run again in CI. The check that kills M70 takes its
+  The proof is not run again in CI. The check that kills M70 takes its
   express and preemptable byte counts from the design's own line model. No
   transmit MAC row was drawn for the progress report, because the only data
   line drawn there (M74) is refused by slang.

@@ -218,28 +218,31 @@ which is more than a local change.
 ------------------------------
 
 The egress scheduler is placed once per port, so every cell of it counts
-eight times in the default build. Its cells, flops and arrays are broken
-down by module in the following table, from ``syn/breakdown.sh
+eight times in the default build. The flat run of the unit on its own gives
+115,861 cells and 15,947 um2, and meets the core clock by 36 ps on register
+paths and by 73 ps on port paths (``syn/synth.sh -b default
+arn_egress_scheduler``). Its cells, flops and arrays are broken down by
+module in the following table, from ``syn/breakdown.sh
 arn_egress_scheduler``. That run keeps the hierarchy and maps each module on
-its own with the single-pass ``abc`` script, so its sum (152,813 cells and
-17,639 flops) differs from the flat run of section 3.1 and serves only to
-split it. Arrays are those that Yosys infers, given as width x depth.
+its own with the single-pass ``abc`` script, so its sum (120,134 cells and
+14,089 flops) differs from the flat run and serves only to split it. Arrays
+are those that Yosys infers, given as width x depth.
 
 ========================== =================================== ======= ======= ========
 Module                     Function                            Cells   Flops   Arrays
 ========================== =================================== ======= ======= ========
-``arn_egress_scheduler``   Registers, list windows, counters     8,306   1,581 -
-``arn_sch_gate``           List RAM ports, commit control        7,209   1,445 -
-``arn_sch_gate_cycle``     Cycle planner                         4,969     893 -
-``arn_sch_gate_entry``     Entry prefetch and close pipeline    26,339   4,143 -
-``arn_sch_gate_queue``     Queue of prepared gate events        36,020   5,416 -
-``arn_sch_gate_open``      Gate states and open times           24,454     706 -
+``arn_egress_scheduler``   Registers, list windows, counters     8,295   1,581 -
+``arn_sch_gate``           List RAM ports, commit control        7,241   1,445 -
+``arn_sch_gate_cycle``     Cycle planner                         4,944     893 -
+``arn_sch_gate_entry``     Entry prefetch and close pipeline    20,975   3,719 -
+``arn_sch_gate_queue``     Queue of prepared gate events        16,123   2,290 -
+``arn_sch_gate_open``      Gate states and open times           17,040     706 -
 ``arn_sch_commit``         Copy and open-time sweep              3,729     532 -
 ``arn_sch_search``         Cycle start search                    4,670     687 -
 ``arn_sch_hold``           Guard hold                            8,181     798 34 x 16
 ``arn_sch_select``         Line model, fit, selection, DWRR     21,568     710 -
 ``arn_sch_credit`` (8)     Eight credit-based shapers            7,368     728 -
-All                                                            152,813  17,639
+All                                                            120,134  14,089
 ========================== =================================== ======= ======= ========
 
 The unit also holds four list RAMs as black boxes (two operational banks of
@@ -247,14 +250,18 @@ The unit also holds four list RAMs as black boxes (two operational banks of
 intervals of 256 x 30 bits). The only array in flops is the guard hold's
 FIFO of preemptable picks.
 
-The gate engine (``arn_sch_gate`` and the modules below it) takes 107,390
-cells, or 70% of the unit. Each of its events carries the close of every
-class as a PTP time of 78 bits, formed in the entry pipeline by its own add,
-carry fold and seconds add. The queue keeps 32 such closes with their
-open-time terms, and every cycle it compares each close with a pending
-change while the open-time stage compares the seconds of all 32 closes with
-the time and subtracts their nanoseconds. The selection forms an 18 by 20
-bit fit product for each of the eight classes, and the guard hold two more.
+The gate engine (``arn_sch_gate`` and the modules below it) takes 74,722
+cells, or 62% of the unit. Each event carries the close of every class as a
+32-bit offset from the event, formed in the entry pipeline by one subtract
+and carried through five stages, together with the event's start and hold
+times as PTP times of 78 bits. The queue holds three prepared events and the
+one that fired last, each with the time since the event, which is formed by
+one difference of PTP times as the event is written and then advanced by the
+step of the time base. Every cycle it compares each of the 32 closes with
+the offset of a pending change, and the open-time stage subtracts the time
+since the event and the step from all 32 closes. The selection forms an 18
+by 20 bit fit product for each of the eight classes, and the guard hold two
+more.
 
 3.5 Port MAC breakdown
 ----------------------
