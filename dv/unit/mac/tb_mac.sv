@@ -1082,6 +1082,8 @@ module tb_mac;
     int          abort_before;
     int          drops_before;
     int          length_step;
+    int          good_before;
+    int          sent_before;
 
     void'($urandom(SEED));
     // +short steps through the lengths for debugging only
@@ -1138,38 +1140,6 @@ module tb_mac;
       end
     end
     $display("case registers: done");
-
-    // -------------------------------------------------------------------------
-    // Every length, both directions
-    // -------------------------------------------------------------------------
-    // Receive lengths run from 64 to 9,216 bytes with random gaps of 5 to 12
-    // bytes, while random transmit traffic runs on both channels.
-    fork
-      begin
-        for (int total = MIN_FRAME_BYTES; total <= MAX_FRAME_BYTES; total += length_step) begin
-          if (total == 4700) begin
-            xgmii_half_ps = XGMII_HALF_PS * (1.0 - PPM_OFFSET * 1.0e-6);
-          end
-          rx_send_good(total, $urandom_range(12, 5));
-          // sleep while the queue drains, waking once rather than every cycle
-          if (rx_lanes.size() > 20000) begin
-            #((longint'(rx_lanes.size()) - 12000) / 8 * 6400);
-          end
-        end
-      end
-      begin
-        for (int i = 0; i < 1500 / length_step; i++) begin
-          tx_queue($urandom_range(1), $urandom_range(1200, 60), ($urandom_range(3) == 0));
-          while (tx_words[0].size() + tx_words[1].size() > 64) begin
-            @(posedge core_clk);
-          end
-        end
-      end
-    join
-    wait_rx_drained();
-    wait_tx_drained();
-    xgmii_half_ps = XGMII_HALF_PS;
-    $display("case every_length: %0d receive frames good, %0d transmit frames", rx_good, tx_good);
 
     // -------------------------------------------------------------------------
     // Receive errors
@@ -1471,6 +1441,43 @@ module tb_mac;
     join
     wait_rx_drained();
     wait_tx_drained();
+    $display("case clean_traffic: done");
+
+    // -------------------------------------------------------------------------
+    // Every length, both directions
+    // -------------------------------------------------------------------------
+    // Receive lengths run from 64 to 9,216 bytes with random gaps of 5 to 12
+    // bytes, while random transmit traffic runs on both channels.
+    good_before = rx_good;
+    sent_before = tx_good;
+    fork
+      begin
+        for (int total = MIN_FRAME_BYTES; total <= MAX_FRAME_BYTES; total += length_step) begin
+          if (total == 4700) begin
+            xgmii_half_ps = XGMII_HALF_PS * (1.0 - PPM_OFFSET * 1.0e-6);
+          end
+          rx_send_good(total, $urandom_range(12, 5));
+          // sleep while the queue drains, waking once rather than every cycle
+          if (rx_lanes.size() > 20000) begin
+            #((longint'(rx_lanes.size()) - 12000) / 8 * 6400);
+          end
+        end
+      end
+      begin
+        for (int i = 0; i < 1500 / length_step; i++) begin
+          tx_queue($urandom_range(1), $urandom_range(1200, 60), ($urandom_range(3) == 0));
+          while (tx_words[0].size() + tx_words[1].size() > 64) begin
+            @(posedge core_clk);
+          end
+        end
+      end
+    join
+    wait_rx_drained();
+    wait_tx_drained();
+    xgmii_half_ps = XGMII_HALF_PS;
+    $display("case every_length: %0d receive frames good, %0d transmit frames",
+             rx_good - good_before, tx_good - sent_before);
+
     if (u_dut.u_rx.g_chan[0].u_core.ts_level != 0) begin
       fail("receive timestamps left without frames");
     end
