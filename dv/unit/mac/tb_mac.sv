@@ -1448,6 +1448,8 @@ module tb_mac;
     // -------------------------------------------------------------------------
     // Receive lengths run from 64 to 9,216 bytes with random gaps of 5 to 12
     // bytes, while random transmit traffic runs on both channels.
+    // This case takes nearly all of the run, so it is placed last to let a
+    // fault that a shorter case catches stop the test early.
     good_before = rx_good;
     sent_before = tx_good;
     fork
