@@ -1359,6 +1359,10 @@ module tb_bm;
 
     traffic_on = 1'b1;
 
+    // the other channel of a busy port at the frame port limit
+    run_busy_port();
+    check_quiet("busy port");
+
     // random traffic: multicast, drops, discards, FRER refunds, class room
     // and backpressure
     mode = MODE_RANDOM;
@@ -1493,10 +1497,6 @@ module tb_bm;
     // port lines that need more reads than the reader has
     run_overload();
     check_quiet("overload");
-
-    // the other channel of a busy port at the frame port limit
-    run_busy_port();
-    check_quiet("busy port");
 
     // Port channels of equal room taking turns. The phase fails today and
     // runs only with +tie_turns, because a failing last phase would count
