@@ -533,6 +533,24 @@ module tb_mac;
     return int'(mac_bm_tx_free[channel]) > int'(edit_mac_valid[channel]);
   endfunction
 
+  // Words presented so far of each frame, by channel and start tag. The MAC
+  // sees them later than this count, so a start below the threshold by this
+  // count is a start below the threshold in the MAC as well.
+  int         tx_written_words [2][256];
+  bit         tx_written_last [2][256];
+  logic [7:0] tx_write_tag [2];
+  tx_word_t   tx_write_word;
+  int         tx_start_threshold;
+
+  function automatic void tx_note_written(int channel, tx_word_t word);
+    if (word.start) begin
+      tx_write_tag[channel]                  = word.ts_tag;
+      tx_written_words[channel][word.ts_tag] = 0;
+    end
+    tx_written_words[channel][tx_write_tag[channel]]++;
+    tx_written_last[channel][tx_write_tag[channel]] = word.last;
+  endfunction
+
   always @(posedge core_clk) begin
     int channel;
     if (core_rst_n && ($urandom_range(99) < tx_write_percent)) begin
@@ -542,8 +560,10 @@ module tb_mac;
       end
       edit_mac_valid <= '0;
       if (tx_words[channel].size() != 0 && tx_room(channel)) begin
+        tx_write_word            = tx_words[channel].pop_front();
         edit_mac_valid[channel] <= 1'b1;
-        edit_mac_word           <= tx_words[channel].pop_front();
+        edit_mac_word           <= tx_write_word;
+        tx_note_written(channel, tx_write_word);
         if (loss_active) begin
           tx_expect[tx_word_ids[channel][0]].optional = 1'b1;
         end
@@ -578,10 +598,20 @@ module tb_mac;
   tx_pop_t tx_popped [$];
   tx_pop_t tx_line_pop;
 
+  // Port MAC section 3.2: a frame starts only with TX_THRESHOLD words in its
+  // FIFO or its last word written.
+  function automatic void tx_check_start(int channel, logic [7:0] tag);
+    if (!tx_written_last[channel][tag] && tx_written_words[channel][tag] < tx_start_threshold) begin
+      fail($sformatf("frame with tag %0d started on channel %0d with %0d of its words written, threshold %0d",
+                     tag, channel, tx_written_words[channel][tag], tx_start_threshold));
+    end
+  endfunction
+
   longint tx_stamp_pop_ps [2];
 
   always @(posedge xgmii_clk) begin
     if (xgmii_rst_n && u_dut.u_tx.pop_start) begin
+      tx_check_start(0, u_dut.tx_fifo_rd_data[0].ts_tag);
       tx_popped.push_back('{ts_request: u_dut.tx_fifo_rd_data[0].ts_request,
                             tag: u_dut.tx_fifo_rd_data[0].ts_tag, pop_ps: $time});
       if (u_dut.tx_fifo_rd_data[0].ts_request) begin
@@ -589,6 +619,7 @@ module tb_mac;
       end
     end
     if (xgmii_rst_n && u_dut.u_tx.pm_start) begin
+      tx_check_start(1, u_dut.u_tx.queue_head_word.ts_tag);
       tx_popped.push_back('{ts_request: u_dut.u_tx.queue_head_word.ts_request,
                             tag: u_dut.u_tx.queue_head_word.ts_tag, pop_ps: $time});
       if (u_dut.u_tx.queue_head_word.ts_request) begin
@@ -1105,6 +1136,7 @@ module tb_mac;
     rx_ready_percent     = 100;
     rx_sfd_pending       = -1;
     tx_write_percent     = 80;
+    tx_start_threshold   = 4;
     rx_max_len           = MAX_FRAME_BYTES;
     rx_delay_min         = 64'd1 << 40;
     rx_delay_max         = -(64'd1 << 40);
@@ -1274,9 +1306,11 @@ module tb_mac;
     reg_write(ADDR_CONTROL, 32'h1);
     reg_write(ADDR_TX_THRESHOLD, 32'd12);
     reg_write(ADDR_CONTROL, 32'h3);
+    tx_start_threshold = 12;
     tx_write_percent = 30;
     tx_random(40, 2000);
     wait_tx_drained();
+    tx_start_threshold = 4;
     reg_write(ADDR_CONTROL, 32'h1);
     reg_write(ADDR_TX_THRESHOLD, 32'd4);
     reg_write(ADDR_CONTROL, 32'h3);
