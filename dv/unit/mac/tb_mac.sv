@@ -598,8 +598,8 @@ module tb_mac;
   tx_pop_t tx_popped [$];
   tx_pop_t tx_line_pop;
 
-  // Port MAC section 3.2: a frame starts only with TX_THRESHOLD words in its
-  // FIFO or its last word written.
+  // Port MAC section 3.2: a frame starts only once TX_THRESHOLD of its words
+  // or its last word are in its FIFO.
   function automatic void tx_check_start(int channel, logic [7:0] tag);
     if (!tx_written_last[channel][tag] && tx_written_words[channel][tag] < tx_start_threshold) begin
       fail($sformatf("frame with tag %0d started on channel %0d with %0d of its words written, threshold %0d",
