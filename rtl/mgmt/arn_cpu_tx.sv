@@ -214,9 +214,11 @@ module arn_cpu_tx
     if (!core_rst_n) begin
       beat_q      <= '0;
       out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
     end else begin
       if (load) begin
-        beat_q <= word_done ? '0 : beat_q + 1'b1;
+        beat_q     <= word_done ? '0 : beat_q + 1'b1;
+        out_last_q <= word_done && hold_word.last;
       end
       if (load) begin
         out_valid_q <= 1'b1;
@@ -230,7 +232,6 @@ module arn_cpu_tx
     if (load) begin
       out_data_q <= hold_word.data[64*beat_q+:64];
       out_keep_q <= keep;
-      out_last_q <= word_done && hold_word.last;
       out_user_q <= user;
     end
   end
