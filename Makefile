@@ -326,8 +326,12 @@ pnr:
 pnr-report:
 	@$(CHECK) pnr-report -- pnr/report.py $(PNR_RUNS)
 
+# The netlist tests read the unit netlists of make synth-small and run the
+# top-level test NETLIST_TEST on the switch built from them.
+NETLIST_TEST ?= smoke
+
 netlist-test:
-	@$(CHECK) netlist-test -- pnr/netlist_test.sh $(PNR_RUNS)
+	@$(CHECK) netlist-test -- env NETLIST_TEST=$(NETLIST_TEST) pnr/netlist_test.sh $(PNR_RUNS)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs from the mutant table, each on a copy

@@ -22,7 +22,7 @@ RESET_CYCLES = 20
 RUN_CYCLES = 200
 
 # An unknown bit here fails the test.
-CONTROL = re.compile(r"(valid|ready|done|last|hold|active|irq|busy|empty|full|pause|cut)$")
+CONTROL = re.compile(r"(valid|ready|done|last|hold|active|irq|busy|empty|full|pause|cut|txc)$")
 
 
 def is_control(width, port):
@@ -62,7 +62,7 @@ def testbench(name, ports):
     if "core_clk" not in clocks:
         raise SystemExit("%s: no core_clk input" % name)
     for clock in clocks:
-        lines.append("  initial begin %s = 1'b0; forever #%d %s = !%s; end"
+        lines.append("  initial begin %s = '0; forever #%d %s = ~%s; end"
                      % (clock, CLOCK_HALF_PS[clock], clock, clock))
     lines.append("  initial begin")
     for direction, width, port in ports:
@@ -105,6 +105,10 @@ def main():
     parser.add_argument("--top", help="top module, where the netlist marks none")
     parser.add_argument("--models", nargs="*", default=None,
                         help="RAM models (default: the macro models of rtl/common/asap7)")
+    parser.add_argument("--ports", help="file to read the top's ports from (default: the netlist)")
+    parser.add_argument("--sources", nargs="*", default=[],
+                        help="further sources, such as the RTL of a top level over unit netlists")
+    parser.add_argument("--define", nargs="*", default=[])
     parser.add_argument("--tree", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     args = parser.parse_args()
     flow = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
@@ -113,14 +117,15 @@ def main():
     macros = args.models
     if macros is None:
         macros = sorted(glob.glob(os.path.join(args.tree, "rtl/common/asap7/*.sv")))
-    name, ports = top_ports(args.netlist, args.top)
+    name, ports = top_ports(args.ports or args.netlist, args.top)
     os.makedirs(args.work, exist_ok=True)
     bench = os.path.join(args.work, "tb_netlist_reset.sv")
     with open(bench, "w") as handle:
         handle.write(testbench(name, ports))
     binary = os.path.join(args.work, "tb_netlist_reset.vvp")
-    compile_cmd = ["iverilog", "-g2012", "-gno-specify", "-o", binary, "-s", "tb_netlist_reset",
-                   bench, args.netlist] + cells + macros
+    compile_cmd = (["iverilog", "-g2012", "-gno-specify", "-o", binary, "-s", "tb_netlist_reset"]
+                   + ["-D%s" % define for define in args.define]
+                   + args.sources + [bench, args.netlist] + cells + macros)
     result = subprocess.run(compile_cmd, capture_output=True, text=True)
     if result.returncode != 0:
         sys.stdout.write(result.stdout + result.stderr)
