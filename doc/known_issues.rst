@@ -139,12 +139,17 @@ The following features of the requirements are not built in this release.
   after 9 minutes, nor at two words by step 62 after 18 minutes on a
   machine shared with other jobs. Both run only by their own targets with a larger
   ``FORMAL_TIMEOUT`` (Common Wrappers, section 5.5).
-* The gate-level run of a top-level test on the netlist of the small build.
-  The small switch is not synthesized in one piece, so ``make
-  netlist-test`` runs only the reset-from-unknown test, on unit netlists,
-  and fails for the missing top-level test. It passed on the small-build
-  netlists of the time base and FRER, the only ones built (Arnhem-TSN
-  Synthesis and Timing, section 8).
+* The gate-level tests of the small build are incomplete (Arnhem-TSN
+  Synthesis and Timing, section 8.1). No top-level test has run on the
+  switch netlist, which is the RTL of ``arn_switch`` over the unit netlists
+  of ``make synth-small``. Its Verilator model, over seven of the ten
+  units, had used 7.2 GB without finishing, and the reset test of the
+  whole switch in Icarus had used 13.7 GB without finishing, so both were
+  stopped. The reset test ran on each unit netlist instead, and nine of
+  the ten pass. In management, ``m_axis_cpu_tlast`` is unknown after reset,
+  because ``out_last_q`` of ``arn_cpu_tx`` has no reset, while
+  ``m_axis_cpu_tvalid`` is known. No routed netlist has been tested. ``make
+  netlist-test`` therefore fails.
 
 3 Targets not yet met or not yet measured
 =========================================

@@ -159,16 +159,36 @@ Unit                       Cells Area um2  RAMs Core reg  Core port XGMII reg XG
 3.2 Small build
 ---------------
 
-The small build (``make synth-small``) was not run as a whole (section 6).
-The two units that were run on their own, with ``syn/synth.sh -b small
-UNIT``, are given in the following table. Both meet the core clock.
+The figures of the small build are given in the following table, from one
+run of the command of ``make synth-small`` (``syn/synth.sh -b small``, two
+units at a time), which took 92 minutes of wall time and 2,760 CPU seconds
+on the shared machine. Every unit meets the
+core clock, and the port MAC meets the XGMII clock. The buffer manager and
+the egress scheduler are above 100,000 cells before mapping, so they take
+the single-pass ``abc`` script (section 4). The forwarding unit, at 81,220
+cells before mapping, finished with the speed script.
 
-======================== ======= ======== ===== ============ ============
-Unit                     Cells   Area um2 RAMs  Core reg     Core port
-======================== ======= ======== ===== ============ ============
-``arn_time_base``          10582     1519     0 877          814
-``arn_frer``               13235     1701     3 768          99
-======================== ======= ======== ===== ============ ============
+======================== ======= ======== ===== ========= ========= ========= ==========
+Unit                       Cells Area um2  RAMs Core reg  Core port XGMII reg XGMII port
+======================== ======= ======== ===== ========= ========= ========= ==========
+``arn_buffer_manager``    113617    14632    16 203       239       -         -
+``arn_port_mac``           70408     9365     4 735       474       3056      4084
+``arn_forward``            85545    11884    12 736       221       -         -
+``arn_queue_manager``      41225     5776     4 1404      382       -         -
+``arn_mgmt``               53653     7440    21 1076      573       -         -
+``arn_egress_editor``      26594     3538     0 927       1030      -         -
+``arn_time_base``          10582     1519     0 877       814       -         -
+``arn_egress_scheduler``  145910    19828     4 102       58        -         -
+``arn_psfp``               70328     9879     8 273       288       -         -
+``arn_frer``               13235     1701     3 768       99        -         -
+======================== ======= ======== ===== ========= ========= ========= ==========
+
+The port MAC and the egress scheduler are synthesized with ``PORT=0`` and
+are placed four times in the small switch. The egress scheduler has the
+least slack. Its worst register path (102 ps) runs from ``write_ptr_q`` to
+``remain_q`` in ``arn_sch_hold``, and its worst port path (58 ps) from
+``tb_ptp_time`` to ``step_raw_q`` in ``arn_sch_gate_open``. The netlists of
+this run are tested in section 8.
 
 3.3 Large build
 ---------------
@@ -359,8 +379,8 @@ The following checks are not part of these runs:
   The scheduler and PSFP were still being synthesized, and FRER had not
   started.
   The time-out is now 7,200 s.
-- ``make synth-small`` and ``make synth-large`` were not run. Only the units
-  of sections 3.2 and 3.3 were run, on their own.
+- ``make synth-large`` was not run. Only the unit of section 3.3 was run,
+  on its own.
 - The whole switch (``arn_switch``) is not synthesized in one piece, so
   paths between units are covered only by the port budgets of section 2.
 - Hold, the fast corner, clock skew, wire delay and placement are left to the
@@ -444,32 +464,103 @@ laid out.
 8 Netlist tests
 ===============
 
-``make netlist-test`` (``pnr/netlist_test.sh``) starts unit netlists from
-unknown state in Icarus with the platform's RVT cell models. Every flop and
-RAM word starts unknown, every input other than a clock or reset is held at
-zero, the resets are held low for 20 core cycles and the outputs are read
-200 core cycles after release. A unit passes when every control output bit
-(one bit wide, or named for a handshake or status such as ``*_valid``,
-``*_ready`` or ``*_done``) is known, and the unknown bits of the other
-outputs are printed. The test runs on the unit netlists of ``make
-synth-small``, with the RAM black boxes bound to the flop model of their
-wrapper, and on every routed netlist of ``make pnr``, with the macro models
-of ``rtl/common/asap7``. The whole switch is not synthesized in one piece,
-so no top-level test runs on a netlist, and the target fails for that
-reason.
+``make netlist-test`` (``pnr/netlist_test.sh``) runs the netlists of ``make
+synth-small`` at gate level. The small switch is not synthesized in one
+piece, so its netlist is hierarchical: the RTL of ``arn_switch`` and of its
+core reset synchronizer, with every unit replaced by its synthesized
+netlist. ``pnr/netlist_top.py`` renames each unit netlist and wraps it in a
+module of the unit's own name and parameters, so ``arn_switch`` is used
+unchanged. The port MAC writes its ``PORT`` into every transmit timestamp,
+so the script maps it again with ``PORT`` set to 1, 2 and 3 (``syn/synth.tcl``
+without the timing run), and every port takes its own netlist. The egress
+scheduler does not use ``PORT``, and its netlist is placed four times. The
+RAM black boxes run on the flop model of their wrapper (``ram_sim.v`` of
+each unit, over the RTL of the three RAM wrappers).
 
-The results of ``make netlist-test`` are listed in the following table.
-The synthesized netlists come from ``syn/synth.sh -b small UNIT``, because
-``make synth-small`` was not run.
+The tests are listed in the following table.
 
-======================= ===================== ================= ==============
-Netlist                 Control bits unknown  Data bits unknown Result
-======================= ===================== ================= ==============
-``arn_time_base`` small 0 of 1                0 of 816          pass
-``arn_frer`` small      0 of 3                284 of 610        pass
-Routed unit netlists    -                     -                 none to test
-Switch netlist          -                     -                 not built
-======================= ===================== ================= ==============
+=============================== ========= ======================================== ==============================
+Test                            Simulator Cells                                    Passes when
+=============================== ========= ======================================== ==============================
+Reset of the switch netlist     Icarus    RVT Verilog models of the platform,      every control output bit of
+                                          timing checks off (``-gno-specify``)     ``arn_switch`` is known
+Reset of each unit netlist      Icarus    as above                                 every control output bit of
+                                                                                   the unit is known
+Top-level test (``smoke``)      Verilator netlists flattened through the           the test passes and its pcap
+                                          platform's combinational models          files match
+=============================== ========= ======================================== ==============================
 
-The unknown data bits of FRER are the fields of its frame outputs, which are
-held in flops without reset and qualified by their valid bits.
+In a reset test every flop and RAM word starts unknown, every input other
+than a clock or reset is held at zero, the resets are held low for 20 core
+cycles and the outputs are read 200 core cycles after release. A control
+output is one bit wide, or named for a handshake or status (``*_valid``,
+``*_ready``, ``*_last``, ``*_done`` and the like), or is the XGMII control
+lane ``xgmii_txc``. The unknown bits of the other outputs are counted and
+printed.
+
+The top-level test runs the testbench of the RTL with three parts left out,
+because they read signals inside the units: the checkers bound into the
+units, the latency probes of ``dv/tb/arn_tb_probe_bind.sv`` and the cover
+points of ``arn_tb_cover``, whose place is taken by the empty module of
+``pnr/netlist_cover.sv``. Its test is chosen with ``NETLIST_TEST``
+(``smoke`` by default). Verilator took 207 CPU seconds to convert the port
+MAC netlist alone to C++, about half of it inlining the 70,404 cell
+instances, so every unit netlist is first flattened by Yosys through the platform's AO, INVBUF,
+OA and SIMPLE models, with their specify blocks removed by
+``pnr/netlist_cells.py``. The platform models its flops with user-defined
+primitives, which Yosys does not read, so the two flop cells of the
+netlists (``DFFHQx4`` and ``DFFASRHQNx1``) are modeled after those
+primitives in ``pnr/netlist_flops.v``. Verilator has no unknown state, so
+flops and RAM words start at random values, as in the RTL models. Each run
+of the whole switch is limited to ``NETLIST_MEMORY_GB`` of memory (12 by
+default), and a run stopped by the limit fails.
+
+8.1 Results
+-----------
+
+The reset test of each unit netlist was run with ``pnr/netlist_reset.py``
+as ``make netlist-test`` runs it, on the netlists of section 3.2. Its
+results are listed in the following table, with the wall time of each run
+on the shared machine. Every unit but management passes.
+
+========================== ============= ============= ====== ======
+Unit netlist               Control bits  Data bits     Result Wall s
+                           unknown       unknown
+========================== ============= ============= ====== ======
+``arn_buffer_manager``     0 of 13       639 of 697    pass      172
+``arn_port_mac``           0 of 14       776 of 910    pass       97
+``arn_forward``            0 of 12       642 of 813    pass      177
+``arn_queue_manager``      0 of 48       173 of 775    pass       47
+``arn_mgmt``               1 of 15       1145 of 1239  fail       83
+``arn_egress_editor``      0 of 9        273 of 337    pass       34
+``arn_time_base``          0 of 1        0 of 816      pass       47
+``arn_egress_scheduler``   0 of 4        0 of 45       pass      479
+``arn_psfp``               0 of 1        313 of 355    pass      180
+``arn_frer``               0 of 3        284 of 610    pass       25
+========================== ============= ============= ====== ======
+
+The unknown control bit of management is ``m_axis_cpu_tlast``, which is
+driven by ``out_last_q`` of ``arn_cpu_tx``. That flop sits with the data
+flops of the CPU port, which have no reset, so it holds an unknown value
+from reset until the first word for the CPU is loaded. ``m_axis_cpu_tvalid``
+is known. The unknown data bits of the other units are the fields of their
+data outputs, held in flops without reset and qualified by their valid
+bits.
+
+Neither test of the whole switch has finished. The following runs were
+made, and both were stopped to keep memory for other jobs on the machine.
+
+- Reset of the switch netlist in Icarus, with the ``PORT=0`` netlist of the
+  port MAC in all four ports: the compiler (``ivl``) had used 13.7 GB after
+  six minutes and had not finished elaborating.
+- Top-level model in Verilator over seven flattened unit netlists (all but
+  the egress scheduler, PSFP and FRER, which stayed RTL), with the
+  ``PORT=0`` netlist of the port MAC in all four ports: Verilator had used
+  7.2 GB and 6.5 CPU minutes (25 minutes of wall time) and had not written
+  its C++.
+
+The port MAC netlists of ports 1 and 2 were mapped (70,408 cells each, as
+for ``PORT=0``, 23 minutes each), and that of port 3 was stopped. No
+top-level test has run on a netlist, and ``make netlist-test`` has not been
+run as a whole. No routed netlist was found under ``build/pnr``, so the
+reset test of routed netlists has not run either.

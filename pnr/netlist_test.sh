@@ -5,13 +5,15 @@
 # usage: pnr/netlist_test.sh [RUNS] [SYNTH]
 # RUNS holds the layouts of make pnr (default build/pnr) and SYNTH the unit
 # netlists of make synth-small (default build/syn/small). NETLIST_TEST names
-# the top-level test (default smoke).
+# the top-level test (default smoke), NETLIST_MEMORY_GB the memory limit of
+# each run of the whole switch (default 12).
 set -uo pipefail
 cd "$(dirname "$0")/.."
 runs=${1:-build/pnr}
 synth=${2:-build/syn/small}
 test_name=${NETLIST_TEST:-smoke}
 jobs=${NETLIST_JOBS:-2}
+memory_gb=${NETLIST_MEMORY_GB:-12}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 
 num_ports=4
@@ -112,7 +114,11 @@ build_top() {
 # -----------------------------------------------------------------------------
 # Switch netlist: reset from unknown state in Icarus
 # -----------------------------------------------------------------------------
+# The switch runs under a memory limit. Icarus took more than 13 GB on it,
+# and Verilator more than 7 GB on seven of its ten unit netlists, without
+# finishing. A run stopped by the limit fails.
 top_reset() {
+  ulimit -v $((memory_gb * 1024 * 1024))
   local rtl=()
   mapfile -t rtl < <(grep -E '/arn_pkg\.sv$|/rtl/common/arn_(sync|reset_sync)\.sv$|/rtl/top/' $work/rtl.f)
   pnr/netlist_reset.py $work/units.v --top arn_switch --ports $work/ports.v \
@@ -129,6 +135,7 @@ top_reset() {
 # starts at a random value, as in the RTL models. The units are the
 # flattened netlists, so the model holds no cell instances.
 top_build() {
+  ulimit -v $((memory_gb * 1024 * 1024))
   local model=$work/model
   local packages
   packages=$(grep -oE 'arn_tb_[a-z_]+_pkg' dv/tb/tb.f | grep -v -e arn_tb_env_pkg -e arn_tb_bfm_pkg | tr '\n' ' ')
@@ -167,14 +174,14 @@ if build_top; then
   record "switch netlist sources" pass
   start=$(date +%s)
   echo "== arn_switch over unit netlists, reset in Icarus"
-  if top_reset; then
+  if (top_reset); then
     record "arn_switch netlist reset ($(elapsed $start) s)" pass
   else
     record "arn_switch netlist reset ($(elapsed $start) s)" fail
   fi
   start=$(date +%s)
   echo "== arn_switch over unit netlists, Verilator model"
-  if top_build; then
+  if (top_build); then
     record "arn_switch netlist model ($(elapsed $start) s)" pass
     start=$(date +%s)
     echo "== arn_switch over unit netlists, test $test_name"

@@ -82,10 +82,12 @@ listed in `pnr/units.txt` through the OpenROAD flow on ASAP7, one at a time,
 on a copy of the tree in `build/pnr`, at the WC and BC corners, and then runs
 `make pnr-report`, which prints one line per unit from the flow's reports
 and fails on a missing report, a router DRC violation or a negative slack
-(section 7). `make netlist-test` starts the unit netlists of `make
-synth-small` and every routed unit netlist from unknown state in Icarus with
-the platform's cell models, and fails unless every control output bit is
-known 200 core cycles after reset (section 8).
+(section 7). `make netlist-test` runs the netlists of `make synth-small`:
+a top-level test (`smoke` by default) in Verilator on the switch built from
+the unit netlists, and a reset test in Icarus with the platform's cell
+models, on that switch, on each unit netlist and on every routed unit
+netlist. The reset test fails unless every control output bit is known 200
+core cycles after reset (section 8).
 
 `make synth` was run once on the present RTL and had not finished when these
 figures were taken. Every unit that finished meets both clocks: the buffer
@@ -94,7 +96,7 @@ cells), the queue manager, management, the egress editor and the time base.
 The forwarding unit ran past the one-hour time-out of that run (run again
 on its own with the single-pass script: 98,851 cells, timing not finished),
 and the scheduler, PSFP and FRER had not finished.
-`make synth-small` and `make synth-large` were not run. Of the large build
+`make synth-large` was not run. Of the large build
 only the stream filters were run (`syn/synth.sh -b large arn_psfp`): their
 4,096-flop blocked state meets the core clock with 396 ps, but the meter's
 fifth stage misses it by 262 ps on 691 endpoints.
@@ -110,11 +112,18 @@ No unit has been routed to the end, so `make pnr-report` fails for want of
 a report. The other units are above 40,000 cells, and no reduced size or
 submodule of them was laid out.
 
-`make netlist-test` passed its reset-from-unknown test on the small-build
-netlists of the time base and FRER (all control output bits known), which
-were synthesized with `syn/synth.sh -b small UNIT`. It has no routed netlist
-to test, and no top-level test runs on a netlist because the switch is not
-synthesized in one piece, so the target fails.
+The command of `make synth-small` (`syn/synth.sh -b small`) synthesized and
+timed all ten units of the small build in one run of 92 minutes, and every
+unit meets its clocks, the egress
+scheduler with the least slack (102 ps on register paths and 58 ps on port
+paths, section 3.2). On those netlists the reset test of
+`make netlist-test` passes on nine of the ten units (run unit by unit with
+its script). Management fails it, because `m_axis_cpu_tlast` is unknown
+after reset. No test of the whole switch netlist has finished. The
+Verilator model (over seven of the ten units) and the Icarus reset run used
+7.2 GB and 13.7 GB without finishing and were stopped, so no top-level test
+has run on a netlist, and `make netlist-test` was not run as a whole and
+fails (section 8.1).
 
 ## Use
 
