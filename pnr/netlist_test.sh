@@ -89,8 +89,8 @@ build_top() {
     --out $work || return 1
 
   # The same netlists with every cell flattened into its function, for
-  # Verilator, which took 200 CPU seconds on the 57,000 cell instances of the
-  # port MAC alone, most of it inlining them.
+  # Verilator, which took 207 CPU seconds on the 70,404 cell instances of the
+  # port MAC alone, about half of it inlining them.
   python3 pnr/netlist_cells.py --out $work/cells.v || return 1
   local folders=("${units[@]/#/$synth/}")
   for ((port = 1; port < num_ports; port++)); do
