@@ -504,10 +504,11 @@ units, the latency probes of ``dv/tb/arn_tb_probe_bind.sv`` and the cover
 points of ``arn_tb_cover``, whose place is taken by the empty module of
 ``pnr/netlist_cover.sv``. Its test is chosen with ``NETLIST_TEST``
 (``smoke`` by default). Verilator took 207 CPU seconds to convert the port
-MAC netlist alone to C++, about half of it inlining the 70,404 cell
-instances, so every unit netlist is first flattened by Yosys through the platform's AO, INVBUF,
-OA and SIMPLE models, with their specify blocks removed by
-``pnr/netlist_cells.py``. The platform models its flops with user-defined
+MAC netlist alone to C++ (1.8 GB), about half of it inlining the 70,404
+cell instances, so every unit netlist is first flattened by Yosys through
+the platform's AO, INVBUF, OA and SIMPLE models, with their specify blocks
+removed by ``pnr/netlist_cells.py``. Flattened, the port MAC took 69 CPU
+seconds (0.8 GB). The platform models its flops with user-defined
 primitives, which Yosys does not read, so the two flop cells of the
 netlists (``DFFHQx4`` and ``DFFASRHQNx1``) are modeled after those
 primitives in ``pnr/netlist_flops.v``. Verilator has no unknown state, so
