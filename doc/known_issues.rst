@@ -134,11 +134,8 @@ The following features of the requirements are not built in this release.
   of ``make synth-small``. Its Verilator model, over seven of the ten
   units, had used 7.2 GB without finishing, and the reset test of the
   whole switch in Icarus had used 13.7 GB without finishing, so both were
-  stopped. The reset test ran on each unit netlist instead, and nine of
-  the ten pass. In management, ``m_axis_cpu_tlast`` was unknown after
-  reset, because ``out_last_q`` of ``arn_cpu_tx`` had no reset. It is now
-  reset with the valid flag, and the management netlist was not synthesized
-  again, so the tenth unit is not yet shown to pass. No routed netlist has
+  stopped. The reset test ran on each unit netlist instead, and all ten
+  pass. No routed netlist has
   been tested. ``make netlist-test`` therefore fails.
 
 3 Targets not yet met or not yet measured

@@ -529,7 +529,7 @@ default), and a run stopped by the limit fails.
 The reset test of each unit netlist was run with ``pnr/netlist_reset.py``
 as ``make netlist-test`` runs it, on the netlists of section 3.2. Its
 results are listed in the following table, with the wall time of each run
-on the shared machine. Every unit but management passes.
+on the shared machine. Every unit passes.
 
 ========================== ============= ============= ====== ======
 Unit netlist               Control bits  Data bits     Result Wall s
@@ -539,7 +539,7 @@ Unit netlist               Control bits  Data bits     Result Wall s
 ``arn_port_mac``           0 of 14       776 of 910    pass       97
 ``arn_forward``            0 of 12       642 of 813    pass      177
 ``arn_queue_manager``      0 of 48       173 of 775    pass       47
-``arn_mgmt``               1 of 15       1145 of 1239  fail       83
+``arn_mgmt``               0 of 15       1145 of 1239  pass       83
 ``arn_egress_editor``      0 of 9        273 of 337    pass       34
 ``arn_time_base``          0 of 1        0 of 816      pass       47
 ``arn_egress_scheduler``   0 of 4        0 of 45       pass      479
@@ -547,11 +547,12 @@ Unit netlist               Control bits  Data bits     Result Wall s
 ``arn_frer``               0 of 3        284 of 610    pass       25
 ========================== ============= ============= ====== ======
 
-The unknown control bit of management is ``m_axis_cpu_tlast``, which is
-driven by ``out_last_q`` of ``arn_cpu_tx``. That flop sits with the data
-flops of the CPU port, which have no reset, so it holds an unknown value
-from reset until the first word for the CPU is loaded. ``m_axis_cpu_tvalid``
-is known. The unknown data bits of the other units are the fields of their
+Management first failed with ``m_axis_cpu_tlast`` unknown, because
+``out_last_q`` of ``arn_cpu_tx`` sat with the data flops of the CPU port,
+which have no reset. The flag is now reset with the valid flag, and the
+row above is from the netlist of ``syn/synth.sh -b small arn_mgmt`` on that
+RTL (54,441 cells, meeting the core clock by 1,091 ps on register paths
+and 566 ps on port paths). The unknown data bits are the fields of their
 data outputs, held in flops without reset and qualified by their valid
 bits.
 

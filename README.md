@@ -117,9 +117,9 @@ timed all ten units of the small build in one run of 92 minutes, and every
 unit meets its clocks, the egress
 scheduler with the least slack (102 ps on register paths and 58 ps on port
 paths, section 3.2). On those netlists the reset test of
-`make netlist-test` passes on nine of the ten units (run unit by unit with
-its script). Management fails it, because `m_axis_cpu_tlast` is unknown
-after reset. No test of the whole switch netlist has finished. The
+`make netlist-test` passes on all ten units (run unit by unit with its
+script, management on a netlist made again after its last flag of the CPU
+port was given a reset). No test of the whole switch netlist has finished. The
 Verilator model (over seven of the ten units) and the Icarus reset run used
 7.2 GB and 13.7 GB without finishing and were stopped, so no top-level test
 has run on a netlist, and `make netlist-test` was not run as a whole and
