@@ -2,10 +2,11 @@
 # =============================================================================
 # report.py : one line per laid-out unit from the flow's reports
 # =============================================================================
-"""Reads every layout folder under the run folder (default build/pnr) and
-prints cells, area, worst setup and hold slack at each corner, router DRC
-count and route state. Fails on a missing report or value, and on a unit
-that is not routed clean with positive slack."""
+"""Reads the layout folder of every line of pnr/units.txt under the run
+folder (default build/pnr) and prints cells, area, worst setup and hold
+slack at each corner, router DRC count, route state, the elapsed time of
+all flow steps and their peak memory. Fails on a missing folder, report or
+value, and on a unit that is not routed clean with positive slack."""
 
 import argparse
 import glob
@@ -15,6 +16,41 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+UNITS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "units.txt")
+STEP_END = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                      r"Peak memory: (\d+)KB")
+
+
+def layouts(path):
+    # folder names as pnr/run.sh forms them
+    names = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            unit, build = fields[0], fields[1]
+            variant = build + "".join("_" + re.sub(r"[^A-Za-z0-9]", "", p) for p in fields[2:])
+            names.append("%s.%s" % (unit, variant))
+    return names
+
+
+def step_totals(logs):
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    for path in glob.glob(os.path.join(logs, "*.log")):
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = STEP_END.search(line)
+                if match:
+                    hours, minutes, secs, peak = match.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                    peak_kb = max(peak_kb, int(peak))
+                    steps += 1
+    if steps == 0:
+        raise ValueError("%s: no step times" % logs)
+    return seconds, peak_kb
 
 
 def metrics(path):
@@ -63,6 +99,8 @@ def unit_line(folder):
     if not os.path.exists(os.path.join(results, "6_final.odb")):
         raise FileNotFoundError("%s: no 6_final.odb" % results)
 
+    seconds, peak_kb = step_totals(logs)
+
     good = drc == 0 and all(s >= 0 and h >= 0 for s, h in slack.values())
     commit = ""
     commit_path = os.path.join(folder, "commit.txt")
@@ -71,7 +109,8 @@ def unit_line(folder):
     fields = [design, variant, commit, "%d" % cells, "%d" % macros, "%.0f" % area]
     for corner in CORNERS:
         fields += ["%.1f" % slack[corner][0], "%.1f" % slack[corner][1]]
-    fields += ["%d" % drc, "routed" if drc == 0 else "not-routed", "pass" if good else "FAIL"]
+    fields += ["%d" % drc, "routed" if drc == 0 else "not-routed"]
+    fields += ["%.0f" % (seconds / 60), "%.1f" % (peak_kb / 1048576.0), "pass" if good else "FAIL"]
     return fields, good
 
 
@@ -79,13 +118,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("runs", nargs="?", default="build/pnr")
     args = parser.parse_args()
-    folders = sorted(f for f in glob.glob(os.path.join(args.runs, "*")) if os.path.isdir(f))
+    folders = [os.path.join(args.runs, name) for name in layouts(UNITS)]
     if not folders:
-        sys.exit("%s: no layout folder" % args.runs)
+        sys.exit("%s: no unit listed" % UNITS)
     header = ["unit", "build", "commit", "cells", "macros", "area_um2"]
     for corner in CORNERS:
         header += [corner + "_setup_ps", corner + "_hold_ps"]
-    header += ["drc", "route", "verdict"]
+    header += ["drc", "route", "minutes", "peak_GiB", "verdict"]
     rows = [header]
     failed = False
     for folder in folders:

@@ -2,9 +2,11 @@
 # =============================================================================
 # run.sh : one unit through the OpenROAD flow on ASAP7
 # =============================================================================
-# usage: pnr/run.sh [-b default|small|large] [-p NAME=VALUE] [-o DIR] unit [target]
+# usage: pnr/run.sh [-b default|small|large] [-p NAME=VALUE] [-o DIR] unit [target...]
 # The flow runs on a copy of the tree in DIR (default build/pnr), so the
-# sources may change while it runs.
+# sources may change while it runs. The copy is renewed on every call, so a
+# stopped run resumes with the flow's do- targets (do-5_2_route do-5_3_fillcell
+# do-5_route do-5_route.sdc do-finish), which ignore file dates.
 set -euo pipefail
 tree=$(cd "$(dirname "$0")/.." && pwd)
 
@@ -21,7 +23,8 @@ while getopts "b:p:o:" option; do
 done
 shift $((OPTIND - 1))
 unit=$1
-target=${2:-finish}
+shift
+targets=("${@:-finish}")
 
 case $build in
   default) defines="" ;;
@@ -55,4 +58,4 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$work/tree/pnr/config.mk" \
   WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-2}" \
-  "$target"
+  "${targets[@]}"
