@@ -315,8 +315,7 @@ synth-large:
 # Layout on ASAP7 and netlist tests (outside CI)
 # -----------------------------------------------------------------------------
 # Each unit of pnr/units.txt goes through the OpenROAD flow on a copy of the
-# tree in PNR_RUNS, one at a time. A layout takes about an hour for 30,000
-# cells on eight cores.
+# tree in PNR_RUNS, one at a time, on NUM_CORES threads (default 4).
 PNR_RUNS ?= build/pnr
 
 pnr:

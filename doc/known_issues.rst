@@ -175,15 +175,25 @@ below.
   and the history. The unit was mapped with the single-pass ``abc`` script,
   which loses about 200 ps, and was not tried with the speed script. The
   4,096-flop blocked state meets the clock with 396 ps.
-* ``make pnr`` has routed no unit. The second attempt at the time base
-  was in detailed routing when these figures were taken, after a global
-  route with 22,055 cells, a worst setup slack of 484 ps and a worst hold
-  slack of 20 ps over both corners, the same as the first attempt. Its
-  pin access alone took about 40 minutes on the shared machine. No routed
-  figure, DRC count or corner slack is given, and ``make pnr-report``
-  fails for want of a report. FRER (13,235 cells in synthesis) was not
-  started. The other units are above 40,000 cells, and no reduced-size
-  build or submodule of them was laid out.
+* ``make pnr`` has routed no unit, so ``make pnr-report`` fails for want of
+  a report and no routed cell count, DRC count or corner slack is given
+  (Arnhem-TSN Synthesis and Timing, section 7). The best figures are these.
+  The time base had two attempts. The second was resumed from its global
+  route (22,055 cells, 484 ps of setup slack and 20 ps of hold slack) and
+  had 4,330 router violations after the first iteration of detailed
+  routing, 77 minutes in. It was still routing when these figures were
+  taken. FRER of the default build (16,452 cells and 22 register file
+  macros) had one attempt, which failed in clock tree synthesis. Hold
+  repair stopped at -74 ps at the BC corner on paths from the inputs to
+  registers, such as ``bm_frer_frame`` to ``frer_qm_frame``, and 26 of its
+  hold buffers could not be placed. The clock reaches those registers
+  265 ps after the clock port at that corner, while the 111 ps minimum
+  input delay is taken from the ideal edge. A second attempt needs the
+  clock insertion delay of the sending unit in the input delays (for
+  example a virtual clock with that latency) and was not made. The egress
+  editor of the small build (26,158 cells in the flow's synthesis) was not
+  laid out, and the other units are above 40,000 cells with no reduced size
+  or submodule laid out.
 * The twelve-port learning rate is checked by ``port_scaling`` only as a
   lower bound (at least 0.192 learns a cycle against 0.103, with 1,814
   learn requests lost to a full learn FIFO, ``make

@@ -415,31 +415,74 @@ Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3.9 fF
 ``pnr/corners.tcl`` runs after the flow's final report and writes the worst
 setup and hold slack of each corner to ``6_corners.rpt``, from the
 extracted parasitics of the routed layout. ``pnr/report.py`` prints one
-line per layout folder and fails on a missing report or value, a router DRC
-violation, an unrouted layout or a negative slack at either corner.
+line per line of ``pnr/units.txt``, with the elapsed time of all flow steps
+and their peak memory, and fails on a missing folder, report or value, a
+router DRC violation, an unrouted layout or a negative slack at either
+corner. ``pnr/run.sh`` renews the copy of the tree on every call and takes
+the flow's ``do-`` targets, so a stopped run can be resumed from its last
+finished stage.
 
 7.1 Units laid out
 ------------------
 
-The units of ``pnr/units.txt`` are listed in the following table, with
-the state of their layout runs.
+The units of ``pnr/units.txt`` are listed in the following table, with the
+furthest stage each layout reached. The runs were made with ``pnr/run.sh``,
+the script that ``make pnr`` calls, and not with ``make pnr`` itself, and
+the time base and FRER ran at the same time. No unit was routed to the end,
+so ``make pnr-report`` fails for want of a final report, and the slack is
+the flow's own figure at that stage (``logs/asap7/<unit>/<build>/*.json``),
+not the per-corner figure of ``6_corners.rpt``. Elapsed time and peak
+memory cover the steps run so far.
 
-========================= ======= ========================== ==========================================
-Unit                      Build   Cells                      State
-========================= ======= ========================== ==========================================
-``arn_time_base``         default 22,055 after global route  Second attempt still in detailed routing,
-                                                             after a global route with 484 ps of setup
-                                                             and 20 ps of hold slack (``5_1_grt.json``)
-``arn_frer``              default 13,235 in synthesis        Not started
-========================= ======= ========================== ==========================================
+===================== ======= ======== ================= ======== ======= ======== ======== ==========
+Unit                  Build   Attempts Furthest stage    Cells    Setup   Hold     Elapsed  Peak
+                                                                  ps      ps       minutes  memory
+===================== ======= ======== ================= ======== ======= ======== ======== ==========
+``arn_time_base``     default 2        detailed routing  22,055   484     20       171      5.5 GB
+``arn_frer``          default 1        clock tree, fails 29,409   0.8     -74      94       0.7 GB
+``arn_egress_editor`` small   0        synthesis         26,158   -       -        -        -
+===================== ======= ======== ================= ======== ======= ======== ======== ==========
 
-No unit has been routed to the end, so ``make pnr-report`` has no report to
-read and fails, and no corner slack or DRC count is given. The router's pin
-access took about 40 minutes of the second attempt at the time base,
-because the three threads of the run received about half of one core on the
-shared machine. The other
-units are above 40,000 cells, and no reduced size or submodule of them was
-laid out.
+The time base is 15,119 cells in ``make synth`` and 22,055 after global
+routing, with 1,871 hold buffers, on a die of 79 x 79 um at 48% cell
+utilization. Its second attempt was resumed from its global route with
+``pnr/run.sh arn_time_base do-5_2_route do-5_3_fillcell do-5_route
+do-5_route.sdc do-finish``. The first iteration of detailed routing ended
+with 4,330 violations after 77 minutes (45 minutes of CPU time on three
+threads), and the run was still in the second iteration when these figures
+were taken. The setup and hold slack of the table are from the global route.
+
+FRER of the default build is 16,452 cells and 22 register file macros
+(``fakeregfile_128x64``) in the flow's synthesis, on a die of 148 x 148 um.
+Clock tree synthesis repaired setup to 0.8 ps, but hold repair stopped at
+-74 ps at the BC corner, and detailed placement then failed to place 26
+hold buffers (``DPL-0036``). The worst hold path runs from the input
+``bm_frer_frame`` to the output register ``frer_qm_frame``. At the BC
+corner the clock reaches that register 265 ps after the clock port, while
+the minimum input delay of 111 ps is taken from the ideal edge, so every
+short path from an input to a register needs about 214 ps of buffers. At
+the start of hold repair 3,463 endpoints failed.
+
+7.2 Run time
+------------
+
+The global route of the time base uses 15.6% of the routing resources of M2
+to M7 with no overflow, so neither the cell density nor the routing layers
+slow its router. The pin access step runs twice, once before global routing
+and again at the start of detailed routing, and took 11.9 minutes of CPU
+time and 28.9 minutes of elapsed time in the resumed run. Every step of
+both units ran at 9% to 40% of its threads' CPU time, on a machine shared
+at a load of 25 to 50, and this sets the elapsed time. ``pnr/run.sh`` now
+runs four threads unless ``NUM_CORES`` is set.
+
+7.3 Units not laid out
+----------------------
+
+The egress editor of the small build is 26,158 cells in the flow's
+synthesis (``pnr/run.sh -b small arn_egress_editor synth``) and is listed
+in ``pnr/units.txt``, but its layout was not run. The other units are above
+40,000 cells in ``make synth``, and no reduced size or submodule of them
+was laid out.
 
 8 Netlist tests
 ===============

@@ -57,5 +57,5 @@ export ARN_PARAMS="${params[*]//=/ }"
 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$work/tree/pnr/config.mk" \
   WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-2}" \
+  NUM_CORES="${NUM_CORES:-4}" \
   "${targets[@]}"
