@@ -452,16 +452,17 @@ with 4,330 violations after 77 minutes (45 minutes of CPU time on three
 threads), and the run was still in the second iteration when these figures
 were taken. The setup and hold slack of the table are from the global route.
 
-FRER of the default build is 16,452 cells and 22 register file macros
-(``fakeregfile_128x64``) in the flow's synthesis, on a die of 148 x 148 um.
-Clock tree synthesis repaired setup to 0.8 ps, but hold repair stopped at
--74 ps at the BC corner, and detailed placement then failed to place 26
-hold buffers (``DPL-0036``). The worst hold path runs from the input
-``bm_frer_frame`` to the output register ``frer_qm_frame``. At the BC
-corner the clock reaches that register 265 ps after the clock port, while
-the minimum input delay of 111 ps is taken from the ideal edge, so every
-short path from an input to a register needs about 214 ps of buffers. At
-the start of hold repair 3,463 endpoints failed.
+FRER of the default build is 16,452 cells in the flow's synthesis, 22 of
+them register file macros (``fakeregfile_128x64``), on a die of 148 x 148
+um. Clock tree synthesis repaired setup to 0.8 ps, but hold repair stopped
+at -74 ps at the BC corner, and detailed placement then failed to place 26
+hold buffers of the 29,409 cells (``DPL-0036``). The worst hold path runs
+from the input ``bm_frer_frame`` to the output register ``frer_qm_frame``.
+At the BC corner the clock reaches that register 265 ps after the clock
+port, while the minimum input delay of 111 ps is taken from the ideal edge,
+so every short path from an input to a register needs about 214 ps of
+buffers. At the start of hold repair 3,463 endpoints failed. A second
+attempt was not made.
 
 7.2 Run time
 ------------
@@ -470,10 +471,11 @@ The global route of the time base uses 15.6% of the routing resources of M2
 to M7 with no overflow, so neither the cell density nor the routing layers
 slow its router. The pin access step runs twice, once before global routing
 and again at the start of detailed routing, and took 11.9 minutes of CPU
-time and 28.9 minutes of elapsed time in the resumed run. Every step of
-both units ran at 9% to 40% of its threads' CPU time, on a machine shared
-at a load of 25 to 50, and this sets the elapsed time. ``pnr/run.sh`` now
-runs four threads unless ``NUM_CORES`` is set.
+time and 28.9 minutes of elapsed time in the resumed run. The steps of both
+units received between 9% and 60% of one core (CPU time over elapsed time),
+whatever their thread count, on a machine shared at a load of 20 to 50, and
+this sets the elapsed time. ``pnr/run.sh`` now runs four threads unless
+``NUM_CORES`` is set.
 
 7.3 Units not laid out
 ----------------------

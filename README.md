@@ -107,12 +107,12 @@ the same time.
 | Unit | Build | Cells | Result |
 |---|---|---|---|
 | Time base (`arn_time_base`) | default | 22,055 after global routing | second attempt resumed from its global route (484 ps of setup slack, 20 ps of hold slack); 4,330 router violations after the first iteration of detailed routing (77 minutes, peak 5.5 GB), still routing when these figures were taken; not reported |
-| FRER (`arn_frer`) | default | 16,452 and 22 register file macros in the flow's synthesis | first attempt failed in clock tree synthesis: hold repair stopped at -74 ps at the BC corner on input-to-register paths, and 26 hold buffers could not be placed; 94 minutes, peak 0.7 GB |
+| FRER (`arn_frer`) | default | 16,452 in the flow's synthesis, 22 of them register file macros; 29,409 after hold repair | first attempt failed in clock tree synthesis: hold repair stopped at -74 ps at the BC corner on input-to-register paths, and 26 hold buffers could not be placed; 94 minutes, peak 0.7 GB |
 | Egress editor (`arn_egress_editor`) | small | 26,158 in the flow's synthesis | not laid out |
 
 No unit has been routed to the end, so `make pnr-report` fails for want of
-a report. The run time is set by the load of the shared machine, where the
-flow steps received 9% to 40% of their threads' CPU time. The global route
+a report. The run time is set by the load of the shared machine, where
+every flow step received between 9% and 60% of one core. The global route
 of the time base uses 15.6% of the routing resources with no overflow. The
 other units are above 40,000 cells, and no reduced size or submodule of them
 was laid out.
