@@ -181,8 +181,8 @@ below.
   The time base had two attempts. The second was resumed from its global
   route (22,055 cells, 484 ps of setup slack and 20 ps of hold slack) and
   had 4,330 router violations after the first iteration of detailed
-  routing, 77 minutes in. It was still routing when these figures were
-  taken. FRER of the default build (16,452 cells in synthesis, 22 of them
+  routing and 319 after the second. It was still routing when these
+  figures were taken. FRER of the default build (16,452 cells in synthesis, 22 of them
   register file macros) had one attempt, which failed in clock tree synthesis. Hold
   repair stopped at -74 ps at the BC corner on paths from the inputs to
   registers, such as ``bm_frer_frame`` to ``frer_qm_frame``, and 26 of its

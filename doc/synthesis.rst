@@ -438,7 +438,7 @@ memory cover the steps run so far.
 Unit                  Build   Attempts Furthest stage    Cells    Setup   Hold     Elapsed  Peak
                                                                   ps      ps       minutes  memory
 ===================== ======= ======== ================= ======== ======= ======== ======== ==========
-``arn_time_base``     default 2        detailed routing  22,055   484     20       171      5.5 GB
+``arn_time_base``     default 2        detailed routing  22,055   484     20       204      6.0 GB
 ``arn_frer``          default 1        clock tree, fails 29,409   0.8     -74      94       0.7 GB
 ``arn_egress_editor`` small   0        synthesis         26,158   -       -        -        -
 ===================== ======= ======== ================= ======== ======= ======== ======== ==========
@@ -449,8 +449,8 @@ utilization. Its second attempt was resumed from its global route with
 ``pnr/run.sh arn_time_base do-5_2_route do-5_3_fillcell do-5_route
 do-5_route.sdc do-finish``. The first iteration of detailed routing ended
 with 4,330 violations after 77 minutes (45 minutes of CPU time on three
-threads), and the run was still in the second iteration when these figures
-were taken. The setup and hold slack of the table are from the global route.
+threads) and the second with 319 after 33 minutes, and the run was still in
+the third iteration when these figures were taken. The setup and hold slack of the table are from the global route.
 
 FRER of the default build is 16,452 cells in the flow's synthesis, 22 of
 them register file macros (``fakeregfile_128x64``), on a die of 148 x 148

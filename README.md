@@ -106,7 +106,7 @@ the same time.
 
 | Unit | Build | Cells | Result |
 |---|---|---|---|
-| Time base (`arn_time_base`) | default | 22,055 after global routing | second attempt resumed from its global route (484 ps of setup slack, 20 ps of hold slack); 4,330 router violations after the first iteration of detailed routing (77 minutes, peak 5.5 GB), still routing when these figures were taken; not reported |
+| Time base (`arn_time_base`) | default | 22,055 after global routing | second attempt resumed from its global route (484 ps of setup slack, 20 ps of hold slack); 4,330 router violations after the first iteration of detailed routing (77 minutes) and 319 after the second (33 minutes, peak 6.0 GB), still routing when these figures were taken; not reported |
 | FRER (`arn_frer`) | default | 16,452 in the flow's synthesis, 22 of them register file macros; 29,409 after hold repair | first attempt failed in clock tree synthesis: hold repair stopped at -74 ps at the BC corner on input-to-register paths, and 26 hold buffers could not be placed; 94 minutes, peak 0.7 GB |
 | Egress editor (`arn_egress_editor`) | small | 26,158 in the flow's synthesis | not laid out |
 
