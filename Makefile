@@ -56,6 +56,19 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # 19 % of make top-default.line_rate at -Os and 9 % at -O3. With the testbench
 # changes of the same build, the run took 62.9 against 71.4 CPU seconds,
 # both models run side by side at a load of about 40.
+# No file of the design code is moved to -O0, because none is cold. Under
+# perf the generated design functions took 85 % of make
+# top-default.line_rate and 88 % of make top-default.gate_shaper, spread over
+# all 44 fast files of the default model, and the least used file of over a
+# megabyte still took about 0.25 % of either run. Six of those files compiled
+# in 4.3 to 9.7 CPU seconds each at -O0 against 6.1 to 18.6 at -O1. One of
+# them took 0.45 % of both runs and would save 7.6 CPU seconds of make
+# top-build-default, which pays off over the 2,991 CPU seconds of the default
+# tests only if -O0 runs it less than 1.6 times as slow as -O1.
+# Splitting the generated functions at 2,000 statements (Verilator splits at
+# 20,000) did not help: make top-build-default took 591 against 587 CPU
+# seconds, and make top-default.mm_verify ran in 243 against 232, both models
+# run side by side at a load of about 20.
 ALIAS_LIMITS   := -CFLAGS --param=sccvn-max-alias-queries-per-access=64 \
                   -CFLAGS --param=dse-max-alias-queries-per-store=32
 TOP_OPT        := OPT_FAST=-O1 OPT_GLOBAL=-O3
