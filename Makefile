@@ -63,8 +63,10 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 # megabyte still took about 0.25 % of either run. Six of those files compiled
 # in 4.3 to 9.7 CPU seconds each at -O0 against 6.1 to 18.6 at -O1. One of
 # them took 0.45 % of both runs and would save 7.6 CPU seconds of make
-# top-build-default, which pays off over the 2,991 CPU seconds of the default
-# tests only if -O0 runs it less than 1.6 times as slow as -O1.
+# top-build-default, which would pay off over the 2,991 CPU seconds of the
+# default tests only if -O0 ran it less than 1.6 times as slow as -O1. With
+# every design file at -O0, make top-default.line_rate took 122.2 against
+# 18.3 CPU seconds, both models run side by side.
 # Splitting the generated functions at 2,000 statements (Verilator splits at
 # 20,000) did not help: make top-build-default took 591 against 587 CPU
 # seconds, and make top-default.mm_verify ran in 243 against 232, both models
