@@ -337,13 +337,40 @@ sees a short elapsed time. A rate register of ``R`` gives
 3.2 Pipeline
 ------------
 
-A meter is read when its record enters ``arn_psfp`` and written five cycles
-later. The elapsed time and the two products are computed in the cycles
-between, and the bucket update takes one cycle. A record that follows an
-earlier record of the same meter by one to five cycles takes that record's
-new state from a bypass, and its elapsed time is the distance in cycles, so
-back-to-back frames of one meter are metered exactly as if they were spread
-out. The time ``t`` of a frame is the cycle of its bucket update.
+A meter is read when its record enters ``arn_psfp`` (P0), its buckets are
+updated and its colour is given at P5, and its state is written back at P6,
+one record a cycle. The stages are listed in the following table.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+P0    Configuration and state RAMs read
+P1    Elapsed time from the stored ``T``, saturated to 26 bits
+P2    Refill products, each rate split in bytes
+P3    Refill sums, bypass distance, burst and length terms
+P4    Refill choice, bucket pick from the state or the history, constant terms
+      of the update, MarkAllFramesRed flag with the updates at P5 and P6
+P5    Bucket update and colour
+P6    State RAM write, history and MarkAllFramesRed flag write
+===== ==========================================================================
+
+A record that follows an earlier record of the same meter by one to six
+cycles misses that record's write, and takes its new state from the history
+instead. Its elapsed time is then the distance in cycles, so back-to-back
+frames of one meter are metered exactly as if they were spread out. The time
+``t`` of a frame is the cycle of its bucket update.
+
+The state of a record two or more cycles back is taken at P4, so the bucket
+update at P5 chooses only between that and the update of the cycle before.
+The update from state to state is the one path that cannot be pipelined,
+because a record of the same meter can follow in the next cycle. P5 holds
+only that update. Its sums are carry-select adders of two 22-bit halves, and
+the excess bucket is formed both with and without the overflow of the
+committed bucket, so that the committed compare chooses between the two
+late. The colour leaves at P5, and the writes of the state, the history and
+the flag array are registered into P6. At P1 only the lower 26 bits of the
+elapsed time are subtracted after the RAM read, and the upper bits of the
+stored time are compared with two registered copies of the time.
 
 A write of a meter through the window sets both buckets full, ``T`` to the
 cycle of the write and MarkAllFramesRed clear. It takes the bucket update
