@@ -26,9 +26,10 @@ esac
 
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(arn_buffer_manager arn_port_mac arn_forward arn_queue_manager
-         arn_mgmt arn_egress_editor arn_time_base arn_egress_scheduler
-         arn_psfp arn_frer)
+  # longest runs first
+  units=(arn_buffer_manager arn_egress_scheduler arn_psfp arn_forward
+         arn_port_mac arn_queue_manager arn_mgmt arn_egress_editor
+         arn_frer arn_time_base)
 fi
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}

@@ -98,9 +98,10 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
-# The flow's speed script runs past 15 minutes above about 100,000 cells, so
-# larger units take the single-pass abc script, whose paths come out slower.
-set speed_limit 100000
+# The flow's speed script takes hours on the shared machine for the
+# forwarding unit (79,000 gates into abc), so larger units take the
+# single-pass abc script, whose paths come out slower.
+set speed_limit 80000
 if {[info exists ::env(ARN_ABC_SPEED_LIMIT)]} {
   set speed_limit $::env(ARN_ABC_SPEED_LIMIT)
 }
