@@ -86,14 +86,14 @@ module arn_psfp_meter
   logic           op_valid;
   meter_id_t      op_meter;
 
-  meter_time_t    now;
-  meter_time_t    now_ahead;
+  meter_time_t       now;
+  meter_time_t       now_ahead;
   logic [HIGH_W-1:0] now_ahead_back;
   // Only the upper bits of the count less 2^26 are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  meter_time_t    ahead_back;
+  meter_time_t       ahead_back;
   /* verilator lint_on UNUSEDSIGNAL */
-  meter_time_t    now_p6;
+  meter_time_t       now_p6;
 
   update_t [HIST-1:0] hist_q;
 
@@ -202,11 +202,11 @@ module arn_psfp_meter
   // ---------------------------------------------------------------------------
   // P1: elapsed time
   // ---------------------------------------------------------------------------
-  logic           valid_p1;
-  logic           reset_p1;
-  meter_id_t      meter_p1;
-  logic [LEN_W:0] length_p1;
-  logic           yellow_p1;
+  logic               valid_p1;
+  logic               reset_p1;
+  meter_id_t          meter_p1;
+  logic [LEN_W:0]     length_p1;
+  logic               yellow_p1;
   logic [ELAPSED_W:0] elapsed_low;
   logic               elapsed_over;
 
