@@ -161,20 +161,26 @@ below.
   preemptable transmit queue (nine words of 273 bits) (Arnhem-TSN Synthesis
   and Timing, section 3.5). Closing the gap needs a narrower or shared data
   path.
-* The synthesis runs of the present RTL are incomplete (Arnhem-TSN
-  Synthesis and Timing, sections 3 and 6). ``make synth`` had not finished:
-  the forwarding unit ran past its one-hour time-out, the scheduler and
-  PSFP were still being synthesized and FRER had not started. ``make
-  synth-small`` and ``make synth-large`` were not run. Of the small build
-  the time base and FRER were run on their own, and of the large build only
-  PSFP.
-* The large build's stream filters miss the core clock by 262 ps on 691
-  register endpoints (``syn/synth.sh -b large arn_psfp``), all in the
-  meter's fifth stage, from ``distance_p5`` through the history pick, the
-  bucket adds and the color choice to the state RAM write, ``mtr_mark_red``
-  and the history. The unit was mapped with the single-pass ``abc`` script,
-  which loses about 200 ps, and was not tried with the speed script. The
-  4,096-flop blocked state meets the clock with 396 ps.
+* ``make synth`` and ``make synth-large`` were not run as single runs on the
+  present RTL (Arnhem-TSN Synthesis and Timing, sections 3 and 6). Their
+  units were run one by one with the same script on a machine at a load of
+  about 50. Of these, the default forwarding, port MAC, queue manager,
+  management and egress editor and the large stream filters, forwarding,
+  port MAC, queue manager, management and egress editor had not finished
+  when the figures were taken. The large buffer manager (420,765 cells
+  before mapping) was stopped in mapping, because at the rate of the default
+  one (263,530 cells in 57 minutes) it would have run past the 7,200 s
+  time-out. Every unit that finished meets both clocks. ``make synth-small``
+  was not run as a whole.
+* The flow's speed script is used only up to 80,000 cells before mapping,
+  because on the forwarding unit it would take about 1.6 hours on the shared
+  machine (Arnhem-TSN Synthesis and Timing, section 4.1). The single-pass
+  script used above that limit maps against the clock period with no
+  allowance for the clock-to-output of a flop or a RAM model, and turns wide
+  adders with slack into ripple chains, so a register path that it takes to
+  meet the clock can miss it by about 100 ps, and a path from a RAM by about
+  400 ps (same document, section 4.2). The Kogge-Stone adder map that the
+  layout flow passes to ``synth`` is not used in synthesis.
 * ``make pnr`` has routed no unit. The second attempt at the time base
   was in detailed routing when these figures were taken, after a global
   route with 22,055 cells, a worst setup slack of 484 ps and a worst hold

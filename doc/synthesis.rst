@@ -40,7 +40,7 @@ Step Command                               Setting
 2    ``synth -flatten -noabc``             No full-adder extraction and no adder map
 3    ``dfflibmap``                         SEQ library
 4    ``abc -D 2222``                       ``abc_speed.script`` of the flow, with the
-                                           single-pass ``abc`` script above 100,000 cells
+                                           single-pass ``abc`` script above 80,000 cells
 5    ``hilomap``, ``insbuf``               Tie cells and buffers as in the flow
 6    ``sta``                               ``syn/constraints.sdc``, worst paths per clock
 ==== ===================================== =================================================
@@ -54,13 +54,14 @@ and ``synth`` and writes the cells, flops and inferred arrays of every
 module to ``build/syn/breakdown/<build>/<unit>/modules.txt``. Such a run is
 used for no other figure.
 
-The flow's speed script did not finish within 15 minutes on an earlier
-default buffer manager (about 149,000 cells before mapping), so a unit above
-100,000 cells is mapped with the single-pass ``abc`` script, which gives
-slower paths (section 4). The limit is set with ``ARN_ABC_SPEED_LIMIT``, and
-``abc_script.txt`` in the result folder records which script was used. A
-unit that runs past ``SYNTH_TIMEOUT`` seconds (7,200 by default) is reported
-as ``synthesis-failed``, and the run fails.
+A unit above 80,000 cells before mapping is mapped with the single-pass
+``abc`` script instead of the speed script, because the speed script takes
+hours at that size on the shared machine (section 4.1). The single-pass
+script gives slower paths (section 4). The limit is set with
+``ARN_ABC_SPEED_LIMIT``, and ``abc_script.txt`` in the result folder records
+which script was used. A unit that runs past ``SYNTH_TIMEOUT`` seconds
+(7,200 by default) is reported as ``synthesis-failed``, and the run fails.
+The units are started longest first, two at a time.
 
 1.1 RAM models
 --------------
@@ -131,30 +132,30 @@ the present RTL.
 3.1 Default build
 -----------------
 
-The figures of the default build are given in the following table, from
-``make synth`` unless the last column says otherwise. The run was not
-finished (section 6), and a unit marked ``not finished`` has no result from
-the present RTL. Every unit that finished meets both clocks.
+The figures of the default build are given in the following table. Every
+unit was run with ``syn/synth.sh -b default UNIT``, the script and settings
+of ``make synth``, on a copy of this revision's tree, with at most three
+units at a time. The last column gives the mapping script (section 4). A
+unit marked ``not finished`` was still being synthesized when the figures
+were taken (section 6). Every unit that finished meets both clocks.
 
-The forwarding unit timed out in ``make synth`` while the speed script
-mapped it. It was run again on its own with the single-pass script
-(``ARN_ABC_SPEED_LIMIT=0 syn/synth.sh -b default arn_forward``), which gives
-the cells and area of the table, but its timing run had not finished.
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
+Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
+``arn_buffer_manager``   203,670   26,189 18,199   16 28       181       -         -          single
+``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
+``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
+``arn_forward``                -        -      -    - -        -         -         -          not finished
+``arn_port_mac``               -        -      -    - -        -         -         -          not finished
+``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
+``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
+``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
+``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
+``arn_time_base``         15,119    2,200  2,567    0 796      738       -         -          speed
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
 
-======================== ======= ======== ===== ========= ========= ========= ========== ==============
-Unit                       Cells Area um2  RAMs Core reg  Core port XGMII reg XGMII port Run
-======================== ======= ======== ===== ========= ========= ========= ========== ==============
-``arn_buffer_manager``    204027    26221    16 37        173       -         -          ``make synth``
-``arn_port_mac``           70409     9365     4 735       474       3056      4084       ``make synth``
-``arn_forward``            98851    14152    12 -         -         -         -          see above
-``arn_queue_manager``      75628    10293     4 1200      161       -         -          ``make synth``
-``arn_mgmt``               62607     8584    21 941       375       -         -          ``make synth``
-``arn_egress_editor``      40947     5569     0 826       1067      -         -          ``make synth``
-``arn_time_base``          15119     2200     0 796       738       -         -          ``make synth``
-``arn_egress_scheduler``       -        -     - -         -         -         -          not finished
-``arn_psfp``                   -        -     - -         -         -         -          not finished
-``arn_frer``                   -        -     - -         -         -         -          not finished
-======================== ======= ======== ===== ========= ========= ========= ========== ==============
+The egress scheduler figures come from the scheduler RTL of this revision,
+before the changes to its gate engine that section 3.4 describes.
 
 3.2 Small build
 ---------------
@@ -173,46 +174,38 @@ Unit                     Cells   Area um2 RAMs  Core reg     Core port
 3.3 Large build
 ---------------
 
-The large build (``make synth-large``) was not run as a whole (section 6).
-The stream filters were run on their own with ``syn/synth.sh -b large
-arn_psfp``, which gives the figures of the following table. At 123,166
-cells before mapping the unit takes the single-pass ``abc`` script.
+The figures of the large build are given in the following table, from
+``syn/synth.sh -b large UNIT``, the script and settings of ``make
+synth-large``, run in the same way as the default build.
 
-======================== ======= ======== ===== ============ ============
-Unit                     Cells   Area um2 RAMs  Core reg     Core port
-======================== ======= ======== ===== ============ ============
-``arn_psfp``               98521    13692     8 -262 (691)   396
-======================== ======= ======== ===== ============ ============
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
+Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
+``arn_buffer_manager``         -        -      -    - -        -         -         -          stopped
+``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
+``arn_psfp``                   -        -      -    - -        -         -         -          not finished
+``arn_forward``                -        -      -    - -        -         -         -          not finished
+``arn_port_mac``               -        -      -    - -        -         -         -          not finished
+``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
+``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
+``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
+``arn_frer``              13,940    1,790  1,658    3 712      92        -         -          speed
+``arn_time_base``         20,475    2,965  3,423    0 957      810       -         -          speed
+======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
 
-The 4,096-flop blocked state and its multiplexers meet the core clock. The
-worst path into ``blocked_q`` starts at the register port ``mgmt_psfp_req``
-and has 396 ps of slack, and the lookup by stream handle from
-``fwd_psfp_rec`` is not among the worst port paths. The failing paths are
-all in the meter's fifth stage and are listed in the following table, with
-their slack in ps and their failing endpoints.
+The large buffer manager (420,765 cells before mapping) was stopped 80
+minutes into its run, 19 minutes into mapping. The default buffer manager
+(263,530 cells) spent 57 minutes in the same single-pass mapping, so at that
+rate the large one would have run past the 7,200 s time-out. The egress
+scheduler differs from the default build only in the reset values of five
+flops.
 
-================================== ===================================== ======= =====
-Start                              End                                   Slack   Fails
-================================== ===================================== ======= =====
-``arn_psfp_meter`` ``distance_p5`` ``u_state_ram.wr_data``                 -262    64
-``arn_psfp_meter`` ``distance_p5`` ``mtr_mark_red``                        -213   512
-``arn_psfp_meter`` ``distance_p5`` ``psfp_bm_rec``, ``rx_stat_out_q``      -171    28
-``arn_psfp_meter`` ``distance_p5`` ``hist_q``                              -148    58
-``arn_psfp_meter`` ``distance_p5`` ``stat_q``                               -73     1
-``u_state_ram.rd_data``            ``arn_psfp_meter`` ``elapsed_p2``        -37    21
-``arn_psfp_meter`` ``elapsed_p2``  ``cir_high_p3``, ``eir_*_p3``            -32     6
-================================== ===================================== ======= =====
-
-In the fifth stage the meter picks each bucket from the history of the
-last writes by ``distance_p5``, adds the refill terms to it (three operands
-for a coupled excess bucket), compares, chooses the color and writes the
-buckets back to the state RAM and the history, all in one cycle. The
-default build passed this stage with 52 ps of slack on an earlier RTL with
-the speed script, and the single-pass script loses about 200 ps (section 4),
-so the failure is at least partly the mapping. The large unit was not run
-with the speed script, and the stage was not changed. Closing it needs the
-forwarded bucket sums formed a stage earlier for every history distance,
-which is more than a local change.
+The stream filters of the large build were earlier 262 ps short of the core
+clock on 691 endpoints, all in the meter's bucket update. The meter now
+picks the buckets of an older update at P4, updates them at P5 with
+carry-select sums and writes the state, the history and the
+MarkAllFramesRed flags at P6 (Stream Filtering and Policing, section 3.2).
+Its steps are compared in section 4.2.
 
 3.4 Egress scheduler breakdown
 ------------------------------
@@ -329,6 +322,69 @@ comparison, which was made on an earlier buffer manager. The comparison was
 not repeated on the present one, so the default buffer manager figures of
 section 3 are expected, not shown, to be pessimistic by about that much.
 
+4.1 Run time of the speed script
+--------------------------------
+
+The speed script computes structural choices six times (``&dch`` once and
+``&synch2`` in each of its five rounds). The forwarding unit of the default
+build hands ABC 78,940 generic gates (179,273 AIG nodes with 23,388 inputs,
+17,801 outputs and 77 levels). Its ABC input was mapped on its own with the
+steps of the speed script timed, on the shared machine at a load of about
+50, where the process had about 8% of a core. The times in wall seconds are
+given in the following table.
+
+============================================================== =======
+Step                                                           Wall s
+============================================================== =======
+Read, ``&get -n``, ``&st``                                     17
+``&dch``                                                       1,355
+``&nf``                                                        96
+Round 1 (``&st``, ``&syn2``, ``&if -g``, ``&synch2``, ``&nf``) 841
+Round 2 up to ``&synch2``, where the run was stopped           132
+============================================================== =======
+
+At about 840 s a round the mapping alone takes about 1.6 hours, after about
+13 minutes of generic synthesis, of which the two ``check`` passes inside
+``synth`` took 230 s. This is why the unit ran past the one-hour time-out of
+the earlier run. It is below the former limit of 100,000 cells, so it took
+the speed script. The limit is now 80,000 cells, and the unit takes the
+single-pass script, which computes choices once.
+
+4.2 Area recovery of the single-pass script
+-------------------------------------------
+
+The single-pass script maps against ``-D 2222`` with no allowance for the
+clock-to-output of a flop (about 90 ps), its setup or the 300 ps
+clock-to-output of a RAM model, and it trades delay for area on every path
+that it believes to have slack. A wide adder then comes out as a chain of
+``MAJx2`` cells (47 ps a bit, so about 2,070 ps for 44 bits). The flow's
+Kogge-Stone map for ``$lcu`` (``lcu_kogge_stone.v``, which the layout flow
+passes to ``synth``) is not used here.
+
+The meter of the stream filters was run on its own in the large build with
+the single-pass script (``ARN_ABC_SPEED_LIMIT=0 syn/synth.sh -b large
+arn_psfp_meter``) at each step of its rework. The results are given in the
+following table, as worst slack in ps and failing endpoints. Its port paths
+carry the 30% budget of section 2, and its one port path that fails is the
+colour output, which is timed into the verdict in the full unit.
+
+============================================ ====== ======= ============ ==========
+Meter RTL                                    abc -D Cells   Core reg     Core port
+============================================ ====== ======= ============ ==========
+Bucket update, writes and flags in one stage 2222   24,109  -177 (636)   -622 (2)
+Bucket pick at P4, writes at P6              2222   24,634  -104 (51)    -514 (2)
+Same                                         2072   24,634  -104 (26)    -483 (2)
+P1 split, refill products in bytes           2222   25,148  -59 (25)     -557 (2)
+Carry-select sums (present RTL)              2222   25,499  215          -227 (2)
+============================================ ====== ======= ============ ==========
+
+In the second row the bucket update itself missed by 32 ps, in ripple
+chains, and passed with 10 ps when the script was given 150 ps less (third
+row). The worst path of both was the elapsed time after the state RAM, a
+40-bit ripple subtract. The present meter keeps every carry chain of the
+bucket update to 22 bits and the subtract after the RAM to 26 bits, which
+meet the clock even as ripple chains.
+
 5 Arrays outside the RAM wrappers
 =================================
 
@@ -352,15 +408,16 @@ so the tiling itself is not part of this run.
 
 The following checks are not part of these runs:
 
-- ``make synth`` was started once on the present RTL and had not finished
-  when these figures were taken. The forwarding unit ran past the
-  ``SYNTH_TIMEOUT`` of that run (3,600 s) in the speed script, on a machine
-  shared at a load of about 43, and was reported as ``synthesis-failed``.
-  The scheduler and PSFP were still being synthesized, and FRER had not
-  started.
-  The time-out is now 7,200 s.
-- ``make synth-small`` and ``make synth-large`` were not run. Only the units
-  of sections 3.2 and 3.3 were run, on their own.
+- ``make synth`` and ``make synth-large`` were not run as single runs on
+  this revision. Their units were run one by one with the same script
+  (sections 3.1 and 3.3) on a machine shared at a load of about 50, and the
+  units marked ``not finished`` or ``stopped`` there have no figure. The
+  port MAC, queue manager, management and egress editor of the default build
+  met both clocks in an earlier ``make synth`` run (70,409, 75,628, 62,607
+  and 40,947 cells), with the former limit of 100,000 cells for the speed
+  script. That run's revision is not recorded, and none of their RTL has
+  changed since those figures were written into this document.
+- ``make synth-small`` was not run as a whole (section 3.2).
 - The whole switch (``arn_switch``) is not synthesized in one piece, so
   paths between units are covered only by the port budgets of section 2.
 - Hold, the fast corner, clock skew, wire delay and placement are left to the
