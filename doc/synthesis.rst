@@ -137,7 +137,8 @@ unit was run with ``syn/synth.sh -b default UNIT``, the script and settings
 of ``make synth``, on a copy of this revision's tree, with at most three
 units at a time. The last column gives the mapping script (section 4). A
 unit marked ``not finished`` was still being synthesized when the figures
-were taken (section 6). Every unit that finished meets both clocks.
+were taken, and one marked ``not started`` was waiting for its turn (section
+6). Every unit that finished meets both clocks.
 
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
 Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
@@ -145,9 +146,9 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ``arn_buffer_manager``   203,670   26,189 18,199   16 28       181       -         -          single
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
-``arn_forward``                -        -      -    - -        -         -         -          not finished
-``arn_port_mac``               -        -      -    - -        -         -         -          not finished
-``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
+``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
+``arn_port_mac``               -        -      -    - -        -         -         -          not started
+``arn_queue_manager``          -        -      -    - -        -         -         -          not started
 ``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
 ``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
 ``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
@@ -155,7 +156,10 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
 
 The egress scheduler figures come from the scheduler RTL of this revision,
-before the changes to its gate engine that section 3.4 describes.
+before the changes to its gate engine that section 3.4 describes. The
+forwarding unit (95,183 cells before mapping) now takes the single-pass
+script (section 4.1). Its synthesis took 35 minutes and its timing run 24
+minutes on the shared machine.
 
 3.2 Small build
 ---------------
@@ -183,15 +187,19 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
 ``arn_buffer_manager``         -        -      -    - -        -         -         -          stopped
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
-``arn_psfp``                   -        -      -    - -        -         -         -          not finished
+``arn_psfp``             100,531   13,871 15,286    8 85       399       -         -          single
 ``arn_forward``                -        -      -    - -        -         -         -          not finished
-``arn_port_mac``               -        -      -    - -        -         -         -          not finished
-``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
+``arn_port_mac``               -        -      -    - -        -         -         -          not started
+``arn_queue_manager``          -        -      -    - -        -         -         -          not started
 ``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
 ``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
 ``arn_frer``              13,940    1,790  1,658    3 712      92        -         -          speed
 ``arn_time_base``         20,475    2,965  3,423    0 957      810       -         -          speed
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
+
+The large forwarding unit finished synthesis in 37 minutes with the
+single-pass script (108,893 cells before mapping, 116,445 after), but its
+timing run had not finished when the figures were taken.
 
 The large buffer manager (420,765 cells before mapping) was stopped 80
 minutes into its run, 19 minutes into mapping. The default buffer manager
@@ -205,7 +213,11 @@ clock on 691 endpoints, all in the meter's bucket update. The meter now
 picks the buckets of an older update at P4, updates them at P5 with
 carry-select sums and writes the state, the history and the
 MarkAllFramesRed flags at P6 (Stream Filtering and Policing, section 3.2).
-Its steps are compared in section 4.2.
+The unit now meets the core clock with 85 ps, worst from the refill
+products into the refill sums at P3. The colour of the bucket update reaches
+the record register (``psfp_bm_rec``) with 147 ps, and the 4,096-flop
+blocked state its register write with 399 ps. The meter's steps are
+compared in section 4.2.
 
 3.4 Egress scheduler breakdown
 ------------------------------
@@ -411,7 +423,8 @@ The following checks are not part of these runs:
 - ``make synth`` and ``make synth-large`` were not run as single runs on
   this revision. Their units were run one by one with the same script
   (sections 3.1 and 3.3) on a machine shared at a load of about 50, and the
-  units marked ``not finished`` or ``stopped`` there have no figure. The
+  units marked ``not finished``, ``not started`` or ``stopped`` there have no
+  figure. The
   port MAC, queue manager, management and egress editor of the default build
   met both clocks in an earlier ``make synth`` run (70,409, 75,628, 62,607
   and 40,947 cells), with the former limit of 100,000 cells for the speed
