@@ -298,21 +298,23 @@ the flow's speed script to 70,409 cells.
 3.6 Buffer manager paths
 ------------------------
 
-The buffer manager has 262,692 cells before mapping, so it is mapped with
+The buffer manager has 263,530 cells before mapping, so it is mapped with
 the single-pass ``abc`` script (section 4). It meets the core clock with
-37 ps of slack on register paths and 173 ps on port paths (``make synth``).
-Its worst paths are listed in the following table, with their start and end
-named as in the RTL and their slack in ps.
+28 ps of slack on register paths and 181 ps on port paths (``syn/synth.sh
+-b default arn_buffer_manager``, section 3.1). Its worst paths are listed in
+the following table, with their start and end named as in the RTL and their
+slack in ps.
 
-================================================ ================================== =======
-Start                                            End                                Slack
-================================================ ================================== =======
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``   37
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``  63
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``   77
-port ``qm_bm_job``                               ``arn_bm_admission`` ``spare_s2``  173
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``         179
-================================================ ================================== =======
+================================================ ===================================== =======
+Start                                            End                                   Slack
+================================================ ===================================== =======
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``      28
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``      94
+``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q`` 94
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``     98
+port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``      181
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``            190
+================================================ ===================================== =======
 
 4 Mapping script
 ================
