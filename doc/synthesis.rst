@@ -147,10 +147,10 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
-``arn_port_mac``               -        -      -    - -        -         -         -          not started
-``arn_queue_manager``          -        -      -    - -        -         -         -          not started
-``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
-``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
+``arn_port_mac``               -        -      -    - -        -         -         -          not finished
+``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
+``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
+``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
 ``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
 ``arn_time_base``         15,119    2,200  2,567    0 796      738       -         -          speed
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
@@ -190,9 +190,9 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ``arn_psfp``             100,531   13,871 15,286    8 85       399       -         -          single
 ``arn_forward``                -        -      -    - -        -         -         -          not finished
 ``arn_port_mac``               -        -      -    - -        -         -         -          not started
-``arn_queue_manager``          -        -      -    - -        -         -         -          not started
+``arn_queue_manager``          -        -      -    - -        -         -         -          not finished
 ``arn_mgmt``                   -        -      -    - -        -         -         -          not finished
-``arn_egress_editor``          -        -      -    - -        -         -         -          not finished
+``arn_egress_editor``     55,421    7,582  8,547    0 733      982       -         -          speed
 ``arn_frer``              13,940    1,790  1,658    3 712      92        -         -          speed
 ``arn_time_base``         20,475    2,965  3,423    0 957      810       -         -          speed
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ============
@@ -305,16 +305,16 @@ the single-pass ``abc`` script (section 4). It meets the core clock with
 the following table, with their start and end named as in the RTL and their
 slack in ps.
 
-================================================ ===================================== =======
-Start                                            End                                   Slack
-================================================ ===================================== =======
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``      28
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``      94
-``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q`` 94
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``     98
-port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``      181
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``            190
-================================================ ===================================== =======
+================================================ ======================================= =======
+Start                                            End                                     Slack
+================================================ ======================================= =======
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``        28
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``        94
+``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q``  94
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``       98
+port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``        181
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``              190
+================================================ ======================================= =======
 
 4 Mapping script
 ================
@@ -427,11 +427,12 @@ The following checks are not part of these runs:
   (sections 3.1 and 3.3) on a machine shared at a load of about 50, and the
   units marked ``not finished``, ``not started`` or ``stopped`` there have no
   figure. The
-  port MAC, queue manager, management and egress editor of the default build
-  met both clocks in an earlier ``make synth`` run (70,409, 75,628, 62,607
-  and 40,947 cells), with the former limit of 100,000 cells for the speed
-  script. That run's revision is not recorded, and none of their RTL has
-  changed since those figures were written into this document.
+  port MAC and queue manager of the default build met both clocks in an
+  earlier ``make synth`` run (70,409 and 75,628 cells), with the former
+  limit of 100,000 cells for the speed script. That run's revision is not
+  recorded, and none of their RTL has changed since those figures were
+  written into this document. The time base, management and egress editor
+  of this run give the same figures as that run.
 - ``make synth-small`` was not run as a whole (section 3.2).
 - The whole switch (``arn_switch``) is not synthesized in one piece, so
   paths between units are covered only by the port budgets of section 2.
