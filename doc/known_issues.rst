@@ -164,13 +164,17 @@ below.
 * ``make synth`` and ``make synth-large`` were not run as single runs on the
   present RTL (Arnhem-TSN Synthesis and Timing, sections 3 and 6). Their
   units were run one by one with the same script on a machine at a load of
-  about 50. Of these, the default port MAC and queue manager and the large
-  forwarding, queue manager and management had not finished when the figures
-  were taken. The large port MAC had not been started. The large buffer
-  manager (420,765 cells before mapping) was stopped in mapping, because at
-  the rate of the default one (263,530 cells in 57 minutes) it would have
-  run past the 7,200 s time-out. Every unit that finished meets both clocks.
-  ``make synth-small`` was not run as a whole.
+  about 50. Of these, the large port MAC had not finished when the figures
+  were taken. The large buffer manager (420,765 cells before mapping) was
+  stopped in mapping, because at the rate of the default one (263,530 cells
+  in 57 minutes) it would have run past the 7,200 s time-out. Every other
+  unit that finished meets both clocks. The large forwarding unit meets the
+  core clock on register paths (361 ps) but misses its port budget by 251 ps
+  on 362 endpoints, from ``mac_fwd_word`` to the combinational
+  ``fwd_mac_ready`` (-251 ps) and into the twelve-way ingress arbiter's
+  ``arb_word_s1`` and ``arb_ts_s1`` (-127 ps and -108 ps). It was found at
+  the end of the runs and has not been worked on. ``make synth-small`` was
+  not run as a whole.
 * The flow's speed script is used only up to 80,000 cells before mapping,
   because on the forwarding unit it would take about 1.6 hours on the shared
   machine (Arnhem-TSN Synthesis and Timing, section 4.1). The single-pass
