@@ -425,7 +425,7 @@ The following checks are not part of these runs:
   this revision. Their units were run one by one with the same script
   (sections 3.1 and 3.3) on a machine shared at a load of about 50, and the
   units marked ``not finished``, ``not started`` or ``stopped`` there have no
-  figure. 
+  figure.
 - ``make synth-small`` was not run as a whole (section 3.2).
 - The whole switch (``arn_switch``) is not synthesized in one piece, so
   paths between units are covered only by the port budgets of section 2.
