@@ -193,7 +193,10 @@ are placed four times in the small switch. The egress scheduler has the
 least slack. Its worst register path (102 ps) runs from ``write_ptr_q`` to
 ``remain_q`` in ``arn_sch_hold``, and its worst port path (58 ps) from
 ``tb_ptp_time`` to ``step_raw_q`` in ``arn_sch_gate_open``. The netlists of
-this run are tested in section 8.
+this run are tested in section 8. The run predates three RTL changes: the
+meter stages of section 4.2 (PSFP), the gate engine of section 3.4 (egress
+scheduler) and the reset of the CPU port's last flag (management, whose
+netlist was made again for section 8.1 with 54,441 cells).
 
 3.3 Large build
 ---------------
