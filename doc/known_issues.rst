@@ -277,12 +277,16 @@ below.
   adds a random-value variable to each credit instance. Six rows change the
   header (M01, M04, M20, M22, M26 and M62), found by comparing each row's
   Verilator output with that of its unit.
-* A ``mac`` row is spent in simulation. ``make mutant-M05`` took 145 CPU
-  seconds, of which the unit run took 135 before an assertion stopped it.
-  Verilator emits an assertion-control query for every assertion whether
-  or not the testbench calls ``$assertoff`` (the ``bm`` model, whose
-  testbench never does, holds 86), so the testbench cannot remove the
-  queries from that run.
+* The ``mac`` rows that the testbench kills stop early, because its case
+  ``every_length``, which sends every receive length from 64 to 9,216 bytes
+  and takes about 139 of the 146 CPU seconds of ``make unit-mac``, now runs
+  last (``make mutant-M05`` 12.9 CPU seconds, M07 18.9, M06 11.8). Row M03,
+  proved equivalent, still runs the whole unit test, and M04 rebuilds the
+  unit because it changes the model's header (91.6). Verilator emits an
+  assertion-control query for every assertion whether or not the testbench
+  calls ``$assertoff`` (the ``bm`` model, whose testbench never does, holds
+  86), so the testbench cannot remove the queries, which take about 10% of
+  that run.
 * A ``mac_rx`` row takes about 20 CPU seconds (``make mutant-M33``
   20.5, M34 14.2), since its test sequence calls the line sender as class
   methods, which Verilator does not inline. Because the testbench module
