@@ -250,33 +250,39 @@ below.
   selection (about 21,500) and the guard hold (about 8,000) would all have
   to shrink. The eight fit products of the selection and the eight
   credit-based shapers were not changed.
-* CI misses its 90-minute aim and its 120-minute limit on two cores.
-  ``.ci/run`` on a clean clone with an empty home took 33.5 minutes on
-  eight cores, and its checks 15,108 CPU seconds, so two cores need at
-  least 126 minutes. The two-core run was not made. The largest items are
-  the 67 mutant rows (5,185 CPU seconds), the default tests (2,991), the
-  unit builds (1,729) and the three model builds (1,689). A mutant row of a
-  heavy unit rebuilt most of it in CI, and a row of an equivalent mutant
-  runs the whole unit test (row M03, 226 CPU seconds).
-* The compiler cache misses of the CI mutant rows were not reproduced. Run
-  as in CI, with an empty cache and ``make unit-build-bm`` first,
-  ``make mutant-M14`` took 38 of its 41 compiles from the cache and 23 CPU
-  seconds, against 165 in CI. GCC writes a different precompiled header on
-  every compile, and the cache hashed that header into every object, so a
-  row whose header was compiled again missed on every object. With the two
-  header entries of the ``bm`` model removed from the cache,
-  ``make mutant-M16`` missed on 36 of 41 compiles and took 193 CPU seconds.
-  Each header now carries a checksum of its preprocessed text, which the
-  cache hashes in its place, and the same run of M16 compiled only its two
-  headers and one object and took 41 CPU seconds. Which entries the CI run lost is not known, because its
-  cache was not inspected. It may have been evicted at the default size of
-  5 GiB, which is now raised to 20 GiB. A row that adds or removes a
-  variable of the model changes the model's header and still rebuilds its
-  whole unit, as ``make mutant-M22`` does (84 CPU seconds, against 117 for
-  ``make unit-build-sched``), because its index past the end of ``raised``
-  adds a random-value variable to each credit instance. Six rows change the
-  header (M01, M04, M20, M22, M26 and M62), found by comparing each row's
-  Verilator output with that of its unit.
+* CI misses its 90-minute aim on two cores and meets the 120-minute limit
+  by about one minute. ``taskset -c 0,1 .ci/run`` on a clean clone with an
+  empty home took 118.8 minutes and 13,679 CPU seconds, on a revision
+  before the last changes of the mutant rows, the MAC unit's case order,
+  the reader and the gate engine. The final revision took 39.0 minutes and
+  13,175 CPU seconds on six cores (``taskset -c 2-7 .ci/run``), so two
+  cores need at least 110 minutes for it. No run on all eight cores and no
+  two-core run of the final revision were made. The largest items are the
+  67 mutant rows (4,346 CPU seconds), the default tests (2,745), the unit
+  builds (1,608), the three model builds (1,677) and the proofs (996). The
+  generated C++ of a top-level model is about 104 MB, and a profile of the
+  default model spreads its run time over every design file, so no file is
+  cold enough to compile at ``-O0`` (at ``-O0`` the design runs about seven
+  times slower).
+* The first mutant rows of a unit miss the compiler cache and rebuild most
+  of the unit. In the six-core run the bm rows that started together after
+  the unit's build (M14 to M18) took 120 to 211 CPU seconds and the later
+  ones 26 to 48. In the two-core run, before the header checksums, only the
+  first bm row missed (M14, 228 CPU seconds, then M16 to M19 at 28 to 31).
+  The cause is not located. GCC writes a different precompiled header on
+  every compile, and the cache hashed that header into every object, so
+  each header now carries a checksum of its preprocessed text and flags,
+  which the cache hashes in its place. Run by hand as in CI, with an empty
+  cache and ``make unit-build-bm`` first, ``make mutant-M14`` then took 33
+  CPU seconds and M16 29, but in the CI runs the rows that start first
+  still miss the entries that their unit's build wrote. A row that adds or
+  removes a variable of the model changes the model's header and rebuilds
+  its whole unit whatever the cache holds, as ``make mutant-M22`` does (99
+  CPU seconds), because its index past the end of ``raised`` adds a
+  random-value variable to each credit instance. Six rows change the header
+  (M01, M04, M20, M22, M26 and M62), found by comparing each row's
+  Verilator output with that of its unit, and M08 changes a package that
+  every file includes.
 * The ``mac`` rows that the testbench kills stop early, because its case
   ``every_length``, which sends every receive length from 64 to 9,216 bytes
   and takes about 139 of the 146 CPU seconds of ``make unit-mac``, now runs

@@ -161,34 +161,38 @@ packages at `-O0` and the Verilator run-time library at `-O3`. Unit models
 compile their design code at `-O1` (`bm`, `sched`, `mac`, `mac_tx`) or `-O0`
 and their test sequences at `-O0`. The C++ compiles go through ccache with its cache
 in `build/ccache`, and a mutant row runs after its unit's own build on a copy
-of the RTL and the unit's testbench, so it recompiles only the file that
-holds its line. Every check writes its wall and CPU seconds to
+of the RTL and the unit's testbench, so that it need recompile only the
+files that its line changes. The first rows of a unit still miss the cache
+(Arnhem-TSN Known Issues, section 3). Every check writes its wall and CPU seconds to
 `build/logs/times.tsv`, and `make summary` adds them up.
 
-`.ci/run` on a clean clone with an empty home, on all eight cores of an
-otherwise idle machine, took 33.5 minutes (2,007 s with the package
-installs), and its 213 checks used 15,108 CPU seconds. 201 passed, 11 were
-known failures or recorded equivalents, and one proof task failed, the
-buffer manager's cover task, whose last scene had moved one step past its
-depth. That depth was raised, and the task then passed alone
-(`make formal-bm.bm_owner.cover`, 103 CPU seconds). A run restricted to two
-cores (`taskset -c 0,1 .ci/run`) was not made. At 15,108 CPU seconds it
-needs at least 126 minutes, over the 120-minute limit and the 90-minute aim.
-The checks took the CPU seconds below.
+`.ci/run` on a clean clone with an empty home, restricted to six of the
+eight cores of the machine (`taskset -c 2-7 .ci/run`, so `make -j 6`), took
+39.0 minutes (2,337 s with the package installs), and its 213 checks used
+13,175 CPU seconds. 204 passed, none failed, and 9 were known failures or
+recorded equivalents. No run on all eight cores was made of this revision.
+A run restricted to two cores (`taskset -c 0,1 .ci/run`, so `make -j 2`),
+made on an earlier revision that lacked the cache checksums of the
+precompiled headers, the new case order of the MAC unit test, the reader's
+tie fix and the scheduler's gate engine change, took 118.8 minutes (7,130
+s) with 13,679 CPU seconds, with 202 passed, none failed and 11 known. That
+is inside the 120-minute limit by about one minute and well over the
+90-minute aim. The checks of the six-core run took the CPU seconds below.
 
-| Checks (`.ci/run`, eight cores) | Count | CPU seconds |
+| Checks (`.ci/run`, six cores) | Count | CPU seconds |
 |---|---|---|
-| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 732, 545, 412 |
-| Twelve-port tests (`top-large.stream_fill` 298) | 6 | 757 |
-| Default tests | 61 | 2,991 |
-| Small-build tests | 6 | 94 |
-| Unit builds and runs | 43 | 2,463 |
-| Mutant rows | 67 | 5,185 |
-| `elab-large`, `elab-default`, `elab-small` | 3 | 439, 305, 161 |
-| Lint | 6 | 92 |
-| Proofs (`make formal`) | 17 | 927 |
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 736, 535, 406 |
+| Twelve-port tests (`top-large.stream_fill` is the longest) | 6 | 699 |
+| Default tests | 61 | 2,745 |
+| Small-build tests | 6 | 82 |
+| Unit builds | 21 | 1,608 |
+| Unit runs | 22 | 680 |
+| Mutant rows | 67 | 4,346 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 121, 83, 38 |
+| Lint | 6 | 94 |
+| Proofs (`make formal`) | 17 | 996 |
 | Coverage report | 1 | 7 |
-| All checks | 213 | 15,108 |
+| All checks | 213 | 13,175 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
