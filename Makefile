@@ -36,8 +36,7 @@ VERILATOR_RUN := verilator --binary --timing --assert -Wno-fatal \
 # rewritten by every build, so their time stamps are left out of the hash.
 # GCC writes a different precompiled header each time, so scripts/objcache.sh
 # gives each header a checksum of its preprocessed text, which the cache
-# hashes in its place. The cache is allowed 20 GiB rather than the default
-# 5 GiB, so that a whole run keeps the entries its mutant rows read.
+# hashes in its place.
 OBJCACHE ?= $(if $(shell command -v ccache),$(CURDIR)/scripts/objcache.sh)
 export OBJCACHE
 export CCACHE_DIR        ?= $(CURDIR)/build/ccache
@@ -45,7 +44,6 @@ export CCACHE_BASEDIR    ?= $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_PCH_EXTSUM := 1
-export CCACHE_MAXSIZE    ?= 20G
 
 # Top-level models are compiled at -O1. Verilator's default of -Os costs far
 # more than -O1 on the large files of a top-level model and runs no faster:
