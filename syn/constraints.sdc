@@ -17,9 +17,19 @@ if {[llength [get_ports -quiet xgmii_clk]] > 0} {
   create_clock -name xgmii_clk -period $xgmii_period [get_ports xgmii_clk]
   set clock_ports [get_ports {core_clk xgmii_clk}]
 
-  # The two domains meet only in the synchronizers and asynchronous FIFOs,
-  # whose pointers are Gray coded, so no path between them is timed.
-  set_clock_groups -asynchronous -group core_clk -group xgmii_clk
+  # The clocks are unrelated. Every path between them is bounded by one core
+  # period of data path and has no hold check. The bound keeps the bits of a
+  # Gray pointer within one period of the receiving clock, and a
+  # configuration value or progress snapshot shorter than the synchronized
+  # handshake that guards it. Asynchronous clock groups would cut these
+  # paths ahead of any exception, so none are set. FIFO storage is
+  # a RAM black box with no arc from write to read, so its read is not
+  # timed here.
+  foreach {launch capture} {core_clk xgmii_clk xgmii_clk core_clk} {
+    set_max_delay -ignore_clock_latency \
+      -from [get_clocks $launch] -to [get_clocks $capture] $core_period
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
 
 # -----------------------------------------------------------------------------

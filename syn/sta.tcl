@@ -201,3 +201,47 @@ report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} \
 report_tns -digits 0 > $out/tns.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $out/design_rules.txt
+
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+# Every path between the clocks must be held by the max delay of the
+# constraints. A direction without such a path, or a crossing timed by the
+# clock relation instead, stops the run, because the exception would then
+# have matched nothing.
+if {[llength [get_clocks -quiet xgmii_clk]] > 0} {
+  set crossing_file [open $out/crossings.txt w]
+  puts $crossing_file [format "%-9s %-9s %8s %5s %5s  %s" from to slack ends fail "start -> end"]
+  foreach {launch capture} {core_clk xgmii_clk xgmii_clk core_clk} {
+    set crossings [dict create]
+    set path_ends [find_timing_paths -path_delay max -sort_by_slack \
+      -group_path_count 100000 -endpoint_path_count 1 \
+      -from [get_clocks $launch] -to [get_clocks $capture]]
+    if {[llength $path_ends] == 0} {
+      close $crossing_file
+      error "no timed path from $launch to $capture"
+    }
+    foreach path_end $path_ends {
+      if {![$path_end is_path_delay]} {
+        close $crossing_file
+        error "[get_full_name [get_property $path_end endpoint]]: crossing without max delay"
+      }
+      set slack [get_property $path_end slack]
+      set key [list {*}[lrange [rtl_name [get_property $path_end startpoint]] 0 1] \
+        {*}[lrange [rtl_name [get_property $path_end endpoint]] 0 1]]
+      if {![dict exists $crossings $key]} {
+        dict set crossings $key [list $slack 0 0]
+      }
+      lassign [dict get $crossings $key] first count fails
+      dict set crossings $key [list $first [expr {$count + 1}] [expr {$fails + ($slack < 0)}]]
+    }
+    dict for {key value} $crossings {
+      lassign $value slack count fails
+      puts $crossing_file [format "%-9s %-9s %8.0f %5d %5d  %s %s -> %s %s" $launch $capture \
+        $slack $count $fails {*}$key]
+    }
+    puts "crossings $launch -> $capture: [llength $path_ends] ends,\
+      worst slack [format %.0f [get_property [lindex $path_ends 0] slack]] ps"
+  }
+  close $crossing_file
+}
