@@ -155,9 +155,10 @@ does not count the forwarding unit's report of such a frame (Statistics,
 section 2.1). Every other frame ends with ``RX_OK``.
 
 ``s_axis_cpu_tready`` is low until initialisation is done and while a
-finished word waits for room in the two-word output queue. The word that
-releases a held first word takes one extra cycle, so the adapter takes at most
-one beat a cycle and loses one cycle per frame.
+finished word waits for room in the two-word output queue. It is also low for
+one cycle after each completed word but the first of a frame, and for one more
+when that word releases the held first word, so a frame of n words takes its
+beats plus n cycles.
 
 4.2 Transmit, switch to CPU
 ---------------------------
