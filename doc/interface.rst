@@ -49,15 +49,19 @@ time. A write is accepted when both its address and data have arrived, in
 either order. Registers are 32 bits wide and word aligned. The responses are
 as follows.
 
-================================================ ========
+================================================ ===========================================
 Access                                           Response
-================================================ ========
+================================================ ===========================================
 Any register or table window of a mapped block   OKAY
+Address with bits 1:0 set                        As the word, bits 1:0 ignored
+Write to a read-only register                    OKAY and no effect. SLVERR in the Time
+                                                 Base, Buffer Manager, Queue Manager and
+                                                 Egress Scheduler blocks.
 Unknown offset inside a mapped block             SLVERR
 Write with ``wstrb`` other than ``4'b1111``      SLVERR, no effect
 Table access not answered in 256 core cycles     SLVERR
 Address outside every block (section 5)          DECERR
-================================================ ========
+================================================ ===========================================
 
 ``awprot`` and ``arprot`` are ignored.
 

@@ -845,10 +845,10 @@ conservative because the bytes owed only fall between picks.
 
 Offsets are byte addresses inside the scheduler block of the port. Every
 register is 32 bits wide. Bits not listed read as 0 and ignore writes. An
-unknown offset, an unaligned access, a write to a read-only register and a
-write of a value out of range answer with error 1 and change nothing. A list
-window access takes one cycle more than a register access. The registers are
-listed in the following table.
+unknown offset, a write to a read-only register and a write of a value out of
+range answer with error 1 and change nothing. A list window access takes one
+cycle more than a register access. The registers are listed in the following
+table.
 
 =============== ============================ ====== ============ ===============================================
 Offset          Name                         Access Reset        Description

@@ -228,8 +228,8 @@ its sideband carries a timestamp of 0, and ERRORS.TS_LOST is set.
 ==============
 
 Offsets are byte addresses inside the queue manager block. Every register is
-32 bits wide. Bits not listed read as 0 and ignore writes. An unknown offset,
-an unaligned access and a write to a read-only register answer with error 1.
+32 bits wide. Bits not listed read as 0 and ignore writes. An unknown offset
+and a write to a read-only register answer with error 1.
 The registers are listed in the following table.
 
 =============== ============= ====== ============ =============================================

@@ -101,9 +101,8 @@ Offset        Name              Access Reset        Description
 ============= ================= ====== ============ ==========================================================
 
 A write to a read-only register, a read or write of an offset not in the
-table, of an address that is not a multiple of 4, or of a port delay with
-``p`` of ``NUM_PORTS`` or more, answers with ``error`` set. Such a write
-changes nothing, and such a read returns 0.
+table, or of a port delay with ``p`` of ``NUM_PORTS`` or more, answers with
+``error`` set. Such a write changes nothing, and such a read returns 0.
 
 The delay registers reset to the mean latencies of the port MAC between the
 timestamp point and the edge whose time a stamp holds (section 6), corrected
