@@ -95,11 +95,15 @@ frames of 64 bytes are selected back to back at 2.7778 wire bytes a cycle
 bytes a cycle, which is 10 Gb/s at 450 MHz in 8.16 fixed point.
 
 A frame is picked only while the bytes owed, in the view of its selection,
-are at most SELECT_LEAD. The
-reset lead of 192 bytes is 69 core cycles at line rate. It covers the time
-from a pick to the first byte at the MAC: 2 cycles in the scheduler, up to
-``2 x NUM_DEST`` cycles of dequeue arbitration (18 at eight ports), 3 in the
-queue manager, about 15 in the reader and editor, 8 in the transmit FIFO
+are at most SELECT_LEAD, and a frame that is eligible in every other respect,
+with no request pending (section 8), is picked in the cycle after its view
+first allows it. The pick is registered as the request on
+``sch_qm_deq_valid``, which therefore rises 3 cycles after the counts that
+form the view fall to SELECT_LEAD, on an idle line with a lead of 0 as well.
+The reset lead of 192 bytes is 69 core cycles at line rate. It covers the
+time from a pick to the first byte at the MAC: 2 cycles in the scheduler, up
+to ``2 x NUM_DEST`` cycles of dequeue arbitration (18 at eight ports), 3 in
+the queue manager, about 15 in the reader and editor, 8 in the transmit FIFO
 crossing and about 10 in the transmit MAC. That leaves about 13 cycles of
 margin, so back-to-back frames keep the line busy.
 
@@ -217,9 +221,10 @@ pending change and releases the list hold.
 ----------
 
 A write of 1 to CONFIG_CHANGE while GATE_ENABLED is 1 starts the commit. It
-is refused with error while the engine is busy and when ADMIN_LIST_LENGTH is
-0. The commit copies the administrative list into the bank that is not
-running and sweeps it backward, from the last entry to the first. For entry
+is refused with error while the engine is busy, when ADMIN_LIST_LENGTH is 0,
+and while GATE_ENABLED is 0. The commit copies the administrative list into
+the bank that is not running and sweeps it backward, from the last entry to
+the first. For entry
 ``k`` and class ``c`` with its gate open, the open time that follows is the
 entry's interval plus the open time that follows entry ``k + 1`` if the class
 is also open there. The last entry's open time is its interval, and its

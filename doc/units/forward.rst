@@ -491,9 +491,9 @@ The initialisation sweep clears both banks of both tables in
 read in S4 from the bank of its identification read. Its fields reach the
 frame record in ``lookup.psfp`` and ``lookup.frer``, and act as follows.
 
-* The split mask is ORed into the destination mask in S5 for a frame that is
-  forwarded, that is, not dropped and not redirected to the CPU. The ingress
-  port is then removed again.
+* The split mask, without the ingress port, is ORed into the destination
+  mask in S5, before the no-destination check, for a frame that is not
+  dropped by the VLAN check and not redirected to the CPU.
 * A valid gate is queried in S5 with the frame's timestamp, and the verdict
   returned in S7 is written into ``gate_open``, ``ipv_valid`` and ``ipv``
   (Stream Filtering and Policing, section 2.4). The record keeps the IPV

@@ -399,7 +399,8 @@ Field                 Set for
 ``matching``          Every checked frame
 ``passing_sdu``       Frames that pass steps 1 and 2
 ``not_passing_sdu``   Frames dropped by steps 1 or 2
-``passing``           Frames that pass step 3 (the gate)
+``passing``           Frames that pass step 3 (the gate), or pass step 2 with
+                      no gate in their filter
 ``not_passing``       Frames dropped by step 3
 ``red``               Frames dropped by steps 4 or 5
 ===================== ========================================================

@@ -161,7 +161,8 @@ Id         Name            Counted event
 11         RX_NO_DEST      Dropped, ``DROP_NO_DEST``
 12         RX_FILTER       Dropped, ``DROP_FILTER``
 13         RX_SDU          Dropped, ``DROP_SDU``
-14         RX_DUPLICATE    Dropped, ``DROP_DUPLICATE``
+14         RX_DUPLICATE    Always 0. A frame that FRER recovery eliminates
+                           counts in RX_FRAMES and RX_BYTES.
 15         RX_QUEUE_FULL   Dropped, ``DROP_QUEUE_FULL``
 16         RX_OVERFLOW     Frame lost in the MAC receive FIFO
 17         TX_SDU_DROP     Frames of any class discarded by the scheduler for
