@@ -168,6 +168,12 @@ below.
   the end of the runs and has not been worked on. ``make synth-small`` ran
   as its command (``syn/synth.sh -b small``) in one run of 92 minutes, not
   through make.
+* The bounds on the paths between ``core_clk`` and ``xgmii_clk`` were timed
+  on the default port MAC alone, where all 333 crossing endpoints meet them
+  with at least 1,512 ps of slack (``syn/synth.sh -b default arn_port_mac``,
+  Arnhem-TSN Synthesis and Timing, section 3.7). The port MAC of the small
+  and large builds was not timed with them, and the port MAC has no layout,
+  so they have not been checked after placement.
 * The flow's speed script is used only up to 80,000 cells before mapping,
   because on the forwarding unit it would take about 1.6 hours on the shared
   machine (Arnhem-TSN Synthesis and Timing, section 4.1). The single-pass
@@ -323,6 +329,13 @@ not fixed.
   one-edge resets.
 * The write side of ``arn_async_fifo`` can accept words for a few write
   clock edges after the read side's reset falls. The words are discarded.
+* The storage read of ``arn_async_fifo``, from the write of a word on one
+  clock to the read register on the other, is timed in no flow. The
+  ``arn_ram_2clk`` black box of ``make synth`` and the register file macros
+  of layout have no arc from write to read (Arnhem-TSN Synthesis and Timing,
+  section 2). The pointer can let a word be read just over one read clock
+  period after its write, so a macro must show a written word at its read
+  port within that time.
 * The timestamp point assumes that lane ``i`` crosses the pins 0.8 ns x
   ``i`` after the edge of its word. A PHY with another convention needs the
   difference added to the delay registers. The lane-0 receive toggle and

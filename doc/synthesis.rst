@@ -20,6 +20,8 @@ File                            Contents
 =============================== ================================================
 ``summary.txt``                 Cells, RAMs and worst slack per clock and kind
 ``paths.txt``                   Worst paths grouped by start and end signal
+``crossings.txt``               Every path between the two clocks, grouped by
+                                start and end signal
 ``worst_register_paths.txt``    Full reports of the three worst register paths
 ``worst_paths.txt``             Full reports of the three worst paths of each
                                 clock
@@ -114,9 +116,27 @@ Exception                                       Reason
 =============================================== ================================================
 False path from ``*rst_n`` ports                Reset nets are buffered only at placement
 Recovery and removal checks off                 Same reason, for the synchronized resets
-``core_clk`` and ``xgmii_clk`` asynchronous     They meet only in synchronizers and Gray-coded
-                                                FIFO pointers
+Max delay of 2,222 ps between ``core_clk`` and  The clocks are unrelated, and every crossing
+``xgmii_clk``, both ways, clock latency ignored relies on its data path being shorter than the
+                                                synchronized signal that guards it
+False hold path between the two clocks, both    No hold relation exists between unrelated
+ways                                            clocks
 =============================================== ================================================
+
+The bound of one core period keeps every bit of a Gray-coded FIFO pointer or
+counter within one period of the receiving clock. It also lets the values
+that cross with a handshake, the configuration values of
+``arn_mac_cfg_sync`` and the progress snapshot of ``arn_mm_tx_report``,
+settle before their enable or request toggle has passed its synchronizer.
+OpenSTA has neither ``-datapath_only`` nor a bus skew check, so the bound is
+a max delay from clock to clock with ``-ignore_clock_latency``. The clocks
+are not declared as asynchronous groups, because OpenSTA would then drop the
+crossings before the max delay applies. The read of a clock-crossing FIFO's
+storage is the one crossing not timed, because the ``arn_ram_2clk`` black
+box has no arc from write to read. ``syn/sta.tcl`` writes every crossing to
+``crossings.txt`` and stops with an error when a direction has no crossing
+or a crossing is timed without the max delay. Only ``arn_port_mac`` has both
+clocks.
 
 3 Results
 =========
@@ -147,7 +167,7 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
-``arn_port_mac``          70,409    9,365  9,978    4 735      474       3056      4084       speed
+``arn_port_mac``          70,409    9,365  9,978    4 735      474       2049      1512       speed
 ``arn_queue_manager``     76,861   10,366 13,090    4 1222     328       -         -          speed
 ``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
 ``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
@@ -156,10 +176,12 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
 
 The egress scheduler figures come from the scheduler RTL of this revision,
-before the changes to its gate engine that section 3.4 describes. The
-forwarding unit (95,183 cells before mapping) now takes the single-pass
-script (section 4.1). Its synthesis took 35 minutes and its timing run 24
-minutes on the shared machine.
+before the changes to its gate engine that section 3.4 describes. The port
+MAC row comes from the port MAC RTL of revision 9b861f4, timed with the
+crossing bounds of section 2, so its XGMII columns are crossing paths
+(section 3.7). The forwarding unit (95,183 cells before mapping) now takes
+the single-pass script (section 4.1). Its synthesis took 35 minutes and its
+timing run 24 minutes on the shared machine.
 
 3.2 Small build
 ---------------
@@ -196,7 +218,9 @@ least slack. Its worst register path (102 ps) runs from ``write_ptr_q`` to
 this run are tested in section 8. The run predates three RTL changes: the
 meter stages of section 4.2 (PSFP), the gate engine of section 3.4 (egress
 scheduler) and the reset of the CPU port's last flag (management, whose
-netlist was made again for section 8.1 with 54,441 cells).
+netlist was made again for section 8.1 with 54,441 cells). It also predates
+the crossing bounds of section 2, so the port MAC's XGMII columns here leave
+every crossing out.
 
 3.3 Large build
 ---------------
@@ -345,6 +369,37 @@ port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q`
 port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``              190
 ================================================ ======================================= =======
 
+3.7 Port MAC clock crossings
+----------------------------
+
+The default port MAC has 79 crossing endpoints from ``core_clk`` to
+``xgmii_clk`` and 254 from ``xgmii_clk`` to ``core_clk``, all under the max
+delay of section 2, and every one meets it (``syn/synth.sh -b default
+arn_port_mac``, ``crossings.txt``). They are grouped in the following table,
+with the worst slack of each group in ps against the 2,222 ps bound.
+
+================================================================= ========== ==== =====
+Crossing                                                          Into       Ends Slack
+================================================================= ========== ==== =====
+Port ``sch_mac_hold`` to ``u_hold_sync``, after its 667 ps budget XGMII         1  1512
+Joint reset handshake bits of the transmit and receive FIFOs      XGMII         8  2049
+Gray pointers of the four FIFOs                                   XGMII        20  2051
+Configuration values to ``u_cfg_sync.u_value_sync``               XGMII        33  2065
+Configuration enables to ``u_cfg_sync.u_enable_sync``             XGMII         4  2065
+Transmit frame counts to ``u_frames_sync``                        XGMII        12  2066
+Progress acknowledge of ``arn_mm_tx_report``                      XGMII         1  2079
+Verify status to ``u_active_sync`` and ``u_regs.u_status_sync``   core          4  1953
+Gray pointers of the four FIFOs                                   core         20  2032
+Progress snapshot of ``arn_mm_tx_report`` to ``mac_sch_*``        core         21  2034
+Joint reset handshake bits of the transmit and receive FIFOs      core          6  2057
+Gray event counters to the register synchronizers                 core        192  2066
+Progress request toggle of ``arn_mm_tx_report``                   core          1  2068
+Timestamp and drop toggles                                        core         10  2078
+================================================================= ========== ==== =====
+
+The FIFO storage read does not appear, because the storage is a black box
+(section 2).
+
 4 Mapping script
 ================
 
@@ -462,7 +517,12 @@ The following checks are not part of these runs:
   paths between units are covered only by the port budgets of section 2.
 - Hold, the fast corner, clock skew, wire delay and placement are left to the
   layout flow (section 7).
-- Paths between the core and XGMII domains are not timed (section 2).
+- The read of a clock-crossing FIFO's storage, from its write on one clock
+  to its read register on the other, is not timed. Neither the black box of
+  this run nor the register file macro of layout has an arc from write to
+  read (section 2).
+- The crossing bounds of section 2 were timed on the default port MAC only.
+  The port MAC of the small and large builds was not run again with them.
 - The read multiplexer of a RAM that stays in flops is not timed (section
   1.1).
 
@@ -501,7 +561,10 @@ Constraint                  Value
 =========================== ==================================================
 ``core_clk``                2,222 ps (450 MHz), 50 ps uncertainty
 ``xgmii_clk``               6,400 ps (156.25 MHz), 50 ps uncertainty, on a
-                            unit with that port, asynchronous to ``core_clk``
+                            unit with that port
+Clock crossings             max delay of 2,222 ps both ways with clock
+                            latency ignored, and no hold check, as in
+                            section 2
 Input delay                 maximum 30% and minimum 5% of the port's clock
                             period, on every input other than a clock
 Output delay                maximum 30% and minimum 0 of the port's clock
