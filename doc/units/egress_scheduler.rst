@@ -99,13 +99,13 @@ are at most SELECT_LEAD, and a frame that is eligible in every other respect,
 with no request pending (section 8), is picked in the cycle after its view
 first allows it. The pick is registered as the request on
 ``sch_qm_deq_valid``, which therefore rises 3 cycles after the counts that
-form the view fall to SELECT_LEAD, on an idle line with a lead of 0 as well.
-The reset lead of 192 bytes is 69 core cycles at line rate. It covers the
-time from a pick to the first byte at the MAC: 2 cycles in the scheduler, up
-to ``2 x NUM_DEST`` cycles of dequeue arbitration (18 at eight ports), 3 in
-the queue manager, about 15 in the reader and editor, 8 in the transmit FIFO
-crossing and about 10 in the transmit MAC. That leaves about 13 cycles of
-margin, so back-to-back frames keep the line busy.
+form the view fall to SELECT_LEAD. The reset lead of 192 bytes is 69 core
+cycles at line rate. It covers the time from a pick to the first byte at the
+MAC: 2 cycles in the scheduler, up to ``2 x NUM_DEST`` cycles of dequeue
+arbitration (18 at eight ports), 3 in the queue manager, about 15 in the
+reader and editor, 8 in the transmit FIFO crossing and about 10 in the
+transmit MAC. That leaves about 13 cycles of margin, so back-to-back frames
+keep the line busy.
 
 4 Shapers
 =========
