@@ -121,9 +121,12 @@ buffer manager releases its cells.
 The buffer manager admits or refuses each destination copy and passes every
 frame with at least one admitted copy to the queue manager on
 ``bm_qm_frame_valid`` (a pulse), with ``admit_mask`` filled in. It refuses a
-copy whose class has ``qm_bm_class_room`` low. The queue manager raises
-``qm_bm_class_room[c]`` only while the frame FIFO for class ``c`` has at least
-four free entries, which covers every frame in the admission pipeline.
+copy to destination ``d`` of class ``c`` while ``qm_bm_copy_room[d][c]`` is
+low. The queue manager raises that flag only while the frame FIFO that takes
+such a copy has at least four free entries, which covers every frame in the
+admission pipeline. The flag is given per destination because the FIFO of a
+copy depends on its egress port's PMAC_MASK (Arnhem-TSN Queue Manager,
+section 2).
 
 4.4 Completion order
 --------------------
@@ -160,6 +163,10 @@ with it, and the descriptor's ``length`` keeps the stored length. A
 scheduler requests a dequeue with ``sch_qm_deq_valid``, the class, the
 channel (``sch_qm_deq_pmac``) and ``sch_qm_deq_discard``, held until
 ``qm_sch_deq_ready``. The queue manager takes at most one dequeue a cycle.
+Each scheduler also drives its PMAC_MASK on ``sch_qm_pmac_mask``. The queue
+manager needs every port's mask to expand the express copies of a port that
+preempts ahead of bulk copies, so that an express frame meets its residence
+target behind a burst of broadcasts (Arnhem-TSN Queue Manager, section 2).
 After a dequeue the queue's ``qm_sch_head_valid`` is low until its next head
 is loaded.
 

@@ -229,9 +229,13 @@ stands, are listed in the following table.
        FIFO push it past the residence limit, and sustained flooding fills
        the FIFO with nothing reserved.
      - high
-     - Two frame FIFOs, the priority classes served first, and best-effort
-       copies refused at admission while their FIFO is nearly full.
-     - ``unit-qm`` cases ``priority`` and ``room``.
+     - Two frame FIFOs. The priority FIFO, expanded first, takes the copies
+       of the PRIORITY_MASK classes and the express copies to every port
+       that preempts. A copy is refused at admission while its FIFO is
+       nearly full.
+     - ``unit-qm`` cases ``room and priority`` and ``express copies`` (the
+       latter fails on a copy that chooses the FIFO by PRIORITY_MASK
+       alone). Top level: ``residence_busy`` and ``flood_load``.
    * - R2-4
      - A frame whose source address was corrupted moves another station's
        FDB entry before its FCS error is known.

@@ -143,10 +143,10 @@ cycle ``r + 1`` and appears on ``bm_frer_frame_valid`` in cycle ``r + 2``. One
 record can be decided in every cycle. A frame with
 ``drop`` set admits no copy. Otherwise each destination ``d`` of
 ``lookup.dest_mask`` is a copy for queue ``q = 8 d + tclass``, and ``N`` is the
-cell count of the record. The copy is refused when ``qm_bm_class_room[tclass]``
-is low, or when the frame could close a segment that the release engine's
-closed FIFO has no room for (section 4.2). Otherwise it is admitted when both
-of the following tests pass.
+cell count of the record. The copy is refused when
+``qm_bm_copy_room[d][tclass]`` is low, or when the frame could close a segment
+that the release engine's closed FIFO has no room for (section 4.2). Otherwise
+it is admitted when both of the following tests pass.
 
 The cell test charges the reservation first. With ``room = max(0, R(q) -
 RU(q))``, the copy charges ``min(N, room)`` to the reservation and the rest,

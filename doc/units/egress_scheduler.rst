@@ -52,6 +52,12 @@ While the line is nearly free (section 3) one frame is picked, in this order:
 3. the highest eligible strict or credit-based preemptable class,
 4. the best-effort preemptable classes by DWRR.
 
+PMAC_MASK is also driven to the queue manager on ``sch_qm_pmac_mask``.
+While it is not 0, the queue manager expands the copies of the port's express
+classes ahead of bulk copies, which it cannot pick out without the mask
+because the mask differs from port to port (Arnhem-TSN Queue Manager, section
+2).
+
 The dequeue is requested with ``sch_qm_deq_pmac`` set for a preemptable
 class. A head longer than MAX_SDU of its class is dequeued with
 ``sch_qm_deq_discard`` set, ahead of any other pick and whatever the line

@@ -17,7 +17,7 @@ The unit is built from the following modules.
 ===================== ======================================================
 Module                Function
 ===================== ======================================================
-``arn_qm_expand``     Frame FIFOs, class room, copy expansion and edits
+``arn_qm_expand``     Frame FIFOs, copy room, copy expansion and edits
 ``arn_qm_free_list``  Descriptor free stack, register cache, fresh counter
 ``arn_queue_manager`` Queue state, RAMs, dequeue arbitration, jobs, registers
 ===================== ======================================================
@@ -25,32 +25,59 @@ Module                Function
 2 Frame FIFOs
 =============
 
-A frame on ``bm_qm_frame_valid`` is written to the priority FIFO when its
-class is set in PRIORITY_MASK (reset 0xC0, classes 6 and 7) and to the bulk
-FIFO otherwise. Both FIFOs have ``2 x NUM_PORTS + 1 + 4`` entries (21 in the
-default build), one entry per frame. The burst they are sized for is
-``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
-while earlier frames are still being expanded, plus four frames in the
-admission pipeline.
+Each copy of an admitted frame is a priority copy or a bulk copy, decided by
+its class ``c`` and its egress port ``p``. It is a priority copy when ``c`` is
+set in PRIORITY_MASK (reset 0xC0, classes 6 and 7), or when PMAC_MASK of port
+``p`` is not 0 and ``c`` is clear in it, which makes the copy an express copy
+of a port that preempts. Every other copy is a bulk copy. A port with
+PMAC_MASK 0 uses no preemptable channel, so there only the classes of
+PRIORITY_MASK give priority copies. PMAC_MASK is set per port in the port's
+scheduler (Egress Scheduler, section 9), which drives it to the queue manager
+on ``sch_qm_pmac_mask``, and is 0 for the CPU port. No single class mask can
+stand for it, because two ports can preempt different classes.
 
-``qm_bm_class_room[c]`` is high while the FIFO used by class ``c`` has at
-least four free entries. It is decoded from the FIFO level of the present
-cycle, so a frame admitted in cycle ``n`` on a high room flag seen in cycle
-``n - 3`` or later always finds an entry. Best-effort copies are therefore
-refused at admission before the bulk FIFO fills, and a flood of bulk frames
-never takes room from the priority FIFO.
+A frame on ``frer_qm_frame_valid`` is written to the priority FIFO with its
+priority copies and to the bulk FIFO with its bulk copies, to both in the same
+cycle when it has copies of both kinds. An entry holds the admit mask of the
+copies in its FIFO and the multicast flag of the whole frame. Both FIFOs have
+``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build), one entry per
+frame. The burst they are sized for is ``2 x NUM_PORTS + 1`` frames completing
+within a few cycles, one a cycle, while earlier frames are still being
+expanded, plus four frames in the admission pipeline.
+
+``qm_bm_copy_room[p][c]`` is high while the FIFO of a copy of class ``c`` to
+port ``p`` has at least four free entries. It is decoded from the FIFO levels
+of the present cycle, so a copy admitted on a high flag seen three cycles or
+less before its frame reaches the queue manager always finds an entry.
+Admission sees the flag two cycles before. Bulk copies are therefore refused
+at admission before the bulk FIFO fills, and a flood of bulk copies never
+takes room from the priority FIFO.
+
+A write to PRIORITY_MASK or to a port's PMAC_MASK can move a queue to the other
+FIFO. The queue manager registers the new choice and for the next three cycles
+raises the room of every copy only while both FIFOs have room. Copies then go
+to their new FIFO. A frame therefore finds an entry in the FIFO for which each
+of its copies was admitted, whenever the write is made.
 
 Expansion takes the priority FIFO whenever it holds a frame, at copy
-granularity. A priority frame that completes while a bulk broadcast frame is
-half expanded therefore overtakes the rest of it. A frame delivered in cycle
-``n`` shows its first copy in ``qm_sch_head_valid`` in cycle ``n + 4`` when
-no dequeue takes the access cycle, and each further copy one cycle later. Copies of one frame are linked in
-port order, lowest port first.
+granularity. A priority copy that arrives while a bulk broadcast frame is half
+expanded therefore overtakes the rest of it. The copies of one entry are
+linked in port order, lowest port first. An express copy to a port that
+preempts waits in expansion only for the priority copies delivered before it
+and for the one copy already expanded. While descriptors are free, each of
+them takes one access cycle and a dequeue can take every other access cycle,
+so each costs at most two cycles. A frame delivered in cycle ``n`` with no
+copy ahead shows its first copy in ``qm_sch_head_valid`` in cycle ``n + 4``
+when no dequeue takes the access cycle, and each further copy one cycle
+later.
 
-Copies in one queue leave in the order in which their frames were delivered.
-This holds because every class uses one FIFO. PRIORITY_MASK must therefore be
-changed only while both FIFOs are empty, because a class moved between FIFOs
-could otherwise overtake its own earlier copies.
+Copies in one queue leave in the order in which their frames were delivered
+while the masks stand still, because every copy of one queue uses one FIFO. A
+move from the priority FIFO to the bulk FIFO keeps the order, because the
+priority FIFO is always expanded first. After a move the other way, the next
+copies of the queue can overtake copies of it still in the bulk FIFO. The
+masks must therefore be written while the bulk FIFO is empty (FIFO_LEVEL bits
+15:8 read 0) when the order of the moved queues matters.
 
 3 Descriptors
 =============
@@ -235,7 +262,8 @@ The registers are listed in the following table.
 =============== ============= ====== ============ =============================================
 Offset          Name          Access Reset        Description
 =============== ============= ====== ============ =============================================
-0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes served by the priority FIFO
+0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes whose copies to every port
+                                                  are priority copies
 0x0004          STATUS        R      0x00000000   Bit 0, ready (``qm_init_done``)
 0x0008          ERRORS        RW1C   0x00000000   Bit 0 FIFO_OVERFLOW, a frame arrived at a full
                                                   frame FIFO and was lost. Bit 1 TS_LOST, a CPU
@@ -276,6 +304,14 @@ room and priority       Room falls before the bulk FIFO overflows, the
                         priority FIFO keeps its room, a priority copy behind a
                         full bulk FIFO of broadcast frames reaches its queue
                         head within six cycles
+express copies          One port preempting classes 0 to 3, a bulk broadcast
+                        from every port but one, then an express unicast of
+                        class 4 and of class 5 reaches its queue head within
+                        six cycles. A frame with express copies to two ports
+                        and bulk copies to two others has its express copies
+                        at their heads within seven cycles and its bulk copies
+                        behind the broadcasts. Priority or bulk is taken from
+                        the bench's own copy of the rule of section 2
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the

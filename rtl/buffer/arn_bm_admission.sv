@@ -14,7 +14,7 @@ module arn_bm_admission
   input  chan_t                                  fwd_bm_wr_chan,
   input  logic                                   psfp_bm_rec_valid,
   input  frame_record_t                          psfp_bm_rec,
-  input  class_mask_t                            qm_bm_class_room,
+  input  class_mask_t [NUM_DEST-1:0]             qm_bm_copy_room,
   input  logic                                   frer_bm_refund_valid,
 
   // configuration
@@ -360,7 +360,7 @@ module arn_bm_admission
         end
       end
       want[d] = valid_s1 && !rec_s1.drop && rec_s1.lookup.dest_mask[d] && !close_hold
-             && ((qm_bm_class_room & class_hot_s1) != '0);
+             && ((qm_bm_copy_room[d] & class_hot_s1) != '0);
       same_queue[d] = valid_s2 && admit_s2[d] && ((class_hot_s2 & class_hot_s1) != '0);
       result[KEPT][d] = decide(want[d], rec_s1.cells, bound_s1, copies_s1, live_count[d],
                                cell_reserve[d], desc_reserve[d], space_kept);

@@ -22,6 +22,7 @@ module arn_egress_scheduler
   output logic                              sch_qm_deq_pmac,
   output logic                              sch_qm_deq_discard,
   input  logic                              qm_sch_deq_ready,
+  output class_mask_t                       sch_qm_pmac_mask,
   input  logic       [1:0]                  bm_sch_job_done,
 
   // time base
@@ -212,6 +213,9 @@ module arn_egress_scheduler
     .sel_regs_jobs          (status_jobs),
     .sel_regs_owed          (status_owed)
   );
+
+  // The queue manager expands copies of the express classes first.
+  assign sch_qm_pmac_mask = config_q.pmac_mask;
 
   // ---------------------------------------------------------------------------
   // Hold

@@ -15,10 +15,11 @@ module arn_qm_expand
   /* verilator lint_off UNUSEDSIGNAL */
   input  frame_record_t                     frer_qm_frame,
   /* verilator lint_on UNUSEDSIGNAL */
-  output class_mask_t                       qm_bm_class_room,
+  output class_mask_t [NUM_DEST-1:0]        qm_bm_copy_room,
 
   // configuration and status
   input  class_mask_t                       regs_exp_priority_mask,
+  input  class_mask_t [NUM_DEST-1:0]        sch_qm_pmac_mask,
   output logic [1:0][FRAME_LEVEL_W-1:0]     exp_regs_level,
   output logic                              exp_regs_overflow,
 
@@ -28,14 +29,26 @@ module arn_qm_expand
   input  logic                              link_exp_copy_take
 );
 
-  localparam int PRIO = 0;
-  localparam int BULK = 1;
+  localparam int PRIO          = 0;
+  localparam int BULK          = 1;
+  localparam int SETTLE_CYCLES = ROOM_MARGIN - 1;             // room to frame, at most
+  localparam int SETTLE_W      = $clog2(SETTLE_CYCLES + 1);
+
+  localparam class_mask_t [NUM_DEST-1:0] PRIORITY_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
+  class_mask_t [NUM_DEST-1:0]      map_request;
+  class_mask_t [NUM_DEST-1:0]      map_request_q;
+  class_mask_t [NUM_DEST-1:0]      map_q;
+  logic       [SETTLE_W-1:0]       settle_q;
+  logic                            settling;
+
   qm_frame_t                       frame_in;
-  logic                            frame_priority;
+  port_mask_t                      frame_priority;
+  port_mask_t [1:0]                fifo_wr_mask;
+  qm_frame_t  [1:0]                fifo_wr_data;
   logic       [1:0]                fifo_wr_valid;
   logic       [1:0]                fifo_wr_ready;
   logic       [1:0]                fifo_rd_valid;
@@ -56,6 +69,39 @@ module arn_qm_expand
   qm_copy_t                        copy_next;
   vlan_action_t                    vlan_next;
   rtag_action_t                    rtag_next;
+
+  // ---------------------------------------------------------------------------
+  // Priority copies
+  // ---------------------------------------------------------------------------
+  // A copy is a priority copy when its class is in PRIORITY_MASK, or when it
+  // is express at a port whose PMAC_MASK is not 0.
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      map_request[p] = regs_exp_priority_mask
+                     | ((sch_qm_pmac_mask[p] != '0) ? ~sch_qm_pmac_mask[p] : '0);
+    end
+  end
+
+  // A changed map is taken only after the room of both FIFOs has been shown
+  // for SETTLE_CYCLES cycles, so every frame finds an entry in the FIFOs whose
+  // room its copies were admitted on.
+  assign settling = (settle_q != '0);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      map_request_q <= PRIORITY_MAP_RESET;
+      map_q         <= PRIORITY_MAP_RESET;
+      settle_q      <= '0;
+    end else begin
+      map_request_q <= map_request;
+      if (settle_q == SETTLE_W'(SETTLE_CYCLES)) begin
+        map_q    <= map_request_q;
+        settle_q <= '0;
+      end else if (settling || (map_request_q != map_q)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Frame FIFOs
@@ -80,12 +126,27 @@ module arn_qm_expand
     frame_in.directed        = frer_qm_frame.directed;
     frame_in.ts_request      = frer_qm_frame.ts_request;
     frame_in.ts_tag          = frer_qm_frame.ts_tag;
-    frame_in.admit_mask      = frer_qm_frame.admit_mask;
+    frame_in.multicast       = ((frer_qm_frame.admit_mask & (frer_qm_frame.admit_mask - 1'b1)) != '0);
   end
 
-  assign frame_priority   = regs_exp_priority_mask[frer_qm_frame.lookup.tclass];
-  assign fifo_wr_valid[PRIO] = frer_qm_frame_valid && frame_priority && (frer_qm_frame.admit_mask != '0);
-  assign fifo_wr_valid[BULK] = frer_qm_frame_valid && !frame_priority && (frer_qm_frame.admit_mask != '0);
+  // A frame with copies of both kinds is written to both FIFOs, each entry
+  // with its own copies.
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      frame_priority[p] = map_q[p][frer_qm_frame.lookup.tclass];
+    end
+  end
+
+  assign fifo_wr_mask[PRIO] = frer_qm_frame.admit_mask & frame_priority;
+  assign fifo_wr_mask[BULK] = frer_qm_frame.admit_mask & ~frame_priority;
+
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      fifo_wr_data[f]            = frame_in;
+      fifo_wr_data[f].admit_mask = fifo_wr_mask[f];
+      fifo_wr_valid[f]           = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
+    end
+  end
 
   for (genvar f = 0; f < 2; f++) begin : g_fifo
     arn_fifo #(
@@ -97,7 +158,7 @@ module arn_qm_expand
       .rst_n    (core_rst_n),
       .wr_valid (fifo_wr_valid[f]),
       .wr_ready (fifo_wr_ready[f]),
-      .wr_data  (frame_in),
+      .wr_data  (fifo_wr_data[f]),
       .rd_valid (fifo_rd_valid[f]),
       .rd_ready (fifo_rd_ready[f]),
       .rd_data  (fifo_rd_data[f]),
@@ -111,19 +172,25 @@ module arn_qm_expand
   assign exp_regs_overflow = |(fifo_wr_valid & ~fifo_wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Class room
+  // Copy room
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      qm_bm_class_room[c] = regs_exp_priority_mask[c] ? fifo_room[PRIO] : fifo_room[BULK];
+    for (int p = 0; p < NUM_DEST; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (settling) begin
+          qm_bm_copy_room[p][c] = fifo_room[PRIO] && fifo_room[BULK];
+        end else begin
+          qm_bm_copy_room[p][c] = map_q[p][c] ? fifo_room[PRIO] : fifo_room[BULK];
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Copy pick, priority FIFO first
   // ---------------------------------------------------------------------------
-  // The priority FIFO is checked every cycle, so a priority frame overtakes a
-  // bulk frame that is half expanded. Copies of one frame keep their order.
+  // The priority FIFO is checked every cycle, so a priority copy overtakes a
+  // bulk frame that is half expanded.
   assign pick_fifo      = fifo_rd_valid[PRIO] ? 1'b0 : 1'b1;
   assign pick_valid     = fifo_rd_valid[PRIO] || fifo_rd_valid[BULK];
   assign pick_frame     = fifo_rd_data[pick_fifo];
@@ -187,7 +254,7 @@ module arn_qm_expand
     copy_next.desc.head             = pick_frame.head;
     copy_next.desc.length           = pick_frame.length;
     copy_next.desc.tclass           = pick_frame.tclass;
-    copy_next.desc.multicast        = ((pick_frame.admit_mask & (pick_frame.admit_mask - 1'b1)) != '0);
+    copy_next.desc.multicast        = pick_frame.multicast;
     copy_next.desc.ingress_port     = pick_frame.ingress_port;
     copy_next.desc.trap_reason      = pick_frame.trap_reason;
     copy_next.desc.edit.vlan_action = vlan_next;

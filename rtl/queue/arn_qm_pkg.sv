@@ -53,7 +53,8 @@ package arn_qm_pkg;
     logic         directed;
     logic         ts_request;
     logic [7:0]   ts_tag;
-    port_mask_t   admit_mask;
+    logic         multicast;                                   // whole frame, both FIFOs
+    port_mask_t   admit_mask;                                  // copies of this FIFO
   } qm_frame_t;
 
   // ---------------------------------------------------------------------------

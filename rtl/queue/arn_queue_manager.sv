@@ -13,7 +13,7 @@ module arn_queue_manager
   // admitted frames
   input  logic                                        frer_qm_frame_valid,
   input  frame_record_t                               frer_qm_frame,
-  output class_mask_t                                 qm_bm_class_room,
+  output class_mask_t [NUM_DEST-1:0]                  qm_bm_copy_room,
 
   // head state and dequeue requests
   output logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid,
@@ -23,6 +23,7 @@ module arn_queue_manager
   input  logic        [NUM_DEST-1:0]                  sch_qm_deq_pmac,
   input  logic        [NUM_DEST-1:0]                  sch_qm_deq_discard,
   output logic        [NUM_DEST-1:0]                  qm_sch_deq_ready,
+  input  class_mask_t [NUM_DEST-1:0]                  sch_qm_pmac_mask,
 
   // jobs to the reader
   output logic                                        qm_bm_job_valid,
@@ -155,8 +156,9 @@ module arn_queue_manager
     .core_rst_n             (core_rst_n),
     .frer_qm_frame_valid    (frer_qm_frame_valid),
     .frer_qm_frame          (frer_qm_frame),
-    .qm_bm_class_room       (qm_bm_class_room),
+    .qm_bm_copy_room        (qm_bm_copy_room),
     .regs_exp_priority_mask (priority_mask_q),
+    .sch_qm_pmac_mask       (sch_qm_pmac_mask),
     .exp_regs_level         (fifo_level),
     .exp_regs_overflow      (fifo_overflow),
     .exp_link_copy_valid_e  (copy_valid_e),

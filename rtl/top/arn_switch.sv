@@ -113,7 +113,7 @@ module arn_switch
   chan_word_t                                fwd_bm_wr_word;
   cell_addr_t                                bm_fwd_wr_cell;
   logic                                      bm_fwd_wr_cut;
-  class_mask_t                               qm_bm_class_room;
+  class_mask_t [NUM_DEST-1:0]                qm_bm_copy_room;
 
   // completion pipeline
   gate_query_t                               fwd_psfp_gate_query;
@@ -151,6 +151,7 @@ module arn_switch
   logic        [NUM_DEST-1:0]                  sch_qm_deq_pmac;
   logic        [NUM_DEST-1:0]                  sch_qm_deq_discard;
   logic        [NUM_DEST-1:0]                  qm_sch_deq_ready;
+  class_mask_t [NUM_DEST-1:0]                  sch_qm_pmac_mask;
   logic                                        qm_bm_job_valid;
   egress_job_t                                 qm_bm_job;
   logic        [NUM_CHANNELS-1:0]              bm_sch_job_done;
@@ -235,6 +236,7 @@ module arn_switch
       .sch_qm_deq_pmac        (sch_qm_deq_pmac[p]),
       .sch_qm_deq_discard     (sch_qm_deq_discard[p]),
       .qm_sch_deq_ready       (qm_sch_deq_ready[p]),
+      .sch_qm_pmac_mask       (sch_qm_pmac_mask[p]),
       .bm_sch_job_done        (bm_sch_job_done[2*p+1 -: 2]),
       .tb_ptp_time            (tb_ptp_time),
       .tb_discontinuity       (tb_discontinuity),
@@ -342,7 +344,7 @@ module arn_switch
     .bm_frer_frame        (bm_frer_frame),
     .frer_bm_refund_valid (frer_bm_refund_valid),
     .frer_bm_refund       (frer_bm_refund),
-    .qm_bm_class_room     (qm_bm_class_room),
+    .qm_bm_copy_room      (qm_bm_copy_room),
     .bm_mgmt_drop_stat    (bm_mgmt_drop_stat),
     .qm_bm_job_valid      (qm_bm_job_valid),
     .qm_bm_job            (qm_bm_job),
@@ -385,7 +387,7 @@ module arn_switch
     .qm_init_done           (qm_init_done),
     .frer_qm_frame_valid    (frer_qm_frame_valid),
     .frer_qm_frame          (frer_qm_frame),
-    .qm_bm_class_room       (qm_bm_class_room),
+    .qm_bm_copy_room        (qm_bm_copy_room),
     .qm_sch_head_valid      (qm_sch_head_valid),
     .qm_sch_head_len        (qm_sch_head_len),
     .sch_qm_deq_valid       (sch_qm_deq_valid),
@@ -393,6 +395,7 @@ module arn_switch
     .sch_qm_deq_pmac        (sch_qm_deq_pmac),
     .sch_qm_deq_discard     (sch_qm_deq_discard),
     .qm_sch_deq_ready       (qm_sch_deq_ready),
+    .sch_qm_pmac_mask       (sch_qm_pmac_mask),
     .qm_bm_job_valid        (qm_bm_job_valid),
     .qm_bm_job              (qm_bm_job),
     .qm_mgmt_cpu_meta_valid (qm_mgmt_cpu_meta_valid),
@@ -503,5 +506,6 @@ module arn_switch
   // CPU queues are dequeued whole, on the CPU channel only
   assign sch_qm_deq_pmac[CPU_PORT]    = 1'b0;
   assign sch_qm_deq_discard[CPU_PORT] = 1'b0;
+  assign sch_qm_pmac_mask[CPU_PORT]   = '0;
 
 endmodule

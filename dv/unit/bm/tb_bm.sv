@@ -96,7 +96,7 @@ module tb_bm;
   frame_record_t                      bm_frer_frame;
   logic                               frer_bm_refund_valid;
   frame_record_t                      frer_bm_refund;
-  class_mask_t                        qm_bm_class_room;
+  class_mask_t [NUM_DEST-1:0]         qm_bm_copy_room;
   queue_drop_stat_t                   bm_mgmt_drop_stat;
   logic                               qm_bm_job_valid;
   egress_job_t                        qm_bm_job;
@@ -123,7 +123,7 @@ module tb_bm;
     .bm_frer_frame       (bm_frer_frame),
     .frer_bm_refund_valid (frer_bm_refund_valid),
     .frer_bm_refund       (frer_bm_refund),
-    .qm_bm_class_room  (qm_bm_class_room),
+    .qm_bm_copy_room   (qm_bm_copy_room),
     .bm_mgmt_drop_stat (bm_mgmt_drop_stat),
     .qm_bm_job_valid   (qm_bm_job_valid),
     .qm_bm_job         (qm_bm_job),
@@ -157,7 +157,7 @@ module tb_bm;
   int          refund_percent;
   int          drain_percent [NUM_CHANNELS];
   bit          closed [NUM_QUEUES];
-  class_mask_t class_room;
+  class_mask_t [NUM_DEST-1:0] copy_room;
   int          record_burst;
   int          shift_model;
   int          shift_before;
@@ -196,7 +196,7 @@ module tb_bm;
   int          late_queue[$];
   int          late_cells[$];
   int          late_descs[$];
-  class_mask_t room_history [8];
+  class_mask_t [NUM_DEST-1:0] room_history [8];
 
   // transmit FIFOs and editor
   int          occupancy [NUM_CHANNELS];
@@ -612,7 +612,7 @@ module tb_bm;
     longint desc_shared_sum;
     longint free_up;
     longint desc_free_up;
-    class_mask_t room;
+    class_mask_t [NUM_DEST-1:0] room;
     bit     refunded;
     bit     pair_first;
     if (record_pipe.size() == 0 || record_pipe_step[0] != step) begin
@@ -689,8 +689,8 @@ module tb_bm;
       fits     = (late_total[q] + frame.ncells <= cell_reserve_model[q])
               && (late_desc[q] + 1 <= desc_reserve_model[q]);
       checks++;
-      if (!room[frame.tclass]) begin
-        if (admitted) fail("copy admitted while its class had no room");
+      if (!room[d][frame.tclass]) begin
+        if (admitted) fail("copy admitted while it had no room");
         continue;
       end
       if (fits && !admitted && !frame.close_hold) begin
@@ -1113,8 +1113,8 @@ module tb_bm;
       drive_record();
       drive_job();
       drive_tx();
-      qm_bm_class_room          = class_room;
-      room_history[step % 8]    = class_room;
+      qm_bm_copy_room           = copy_room;
+      room_history[step % 8]    = copy_room;
     end
   end
 
@@ -1217,7 +1217,7 @@ module tb_bm;
     job_percent = 100;
     for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
-    class_room = '1;
+    copy_room = '1;
     limit = step + 400_000;
     while (!all_idle()) begin
       @(negedge clk);
@@ -1278,7 +1278,7 @@ module tb_bm;
     record_burst    = 0;
     refund_percent  = 0;
     job_channel     = -1;
-    class_room      = '1;
+    copy_room       = '1;
     // a third of the channels drain slowly, so their FIFOs run full
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       drain_percent[c] = (c % 3 == 1) ? $urandom_range(10, 2) : $urandom_range(100, 20);
@@ -1309,7 +1309,7 @@ module tb_bm;
     frer_bm_refund_valid = 1'b0;
     frer_bm_refund       = '0;
     last_refund_step     = -10;
-    qm_bm_class_room = '1;
+    qm_bm_copy_room  = '1;
     qm_bm_job_valid  = 1'b0;
     qm_bm_job        = '0;
     edit_bm_tx_write = '0;
@@ -1371,9 +1371,9 @@ module tb_bm;
     writes_on = 1'b1;
     for (int burst = 0; burst < 8; burst++) begin
       run_steps(4000);
-      class_room = class_mask_t'($urandom) | class_mask_t'($urandom);
+      copy_room = {NUM_DEST{class_mask_t'($urandom) | class_mask_t'($urandom)}};
       run_steps(200);
-      class_room = '1;
+      copy_room = '1;
     end
     drain("random");
     check_quiet("random");

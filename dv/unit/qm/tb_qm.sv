@@ -48,7 +48,8 @@ module tb_qm;
   logic                                        qm_init_done;
   logic                                        frer_qm_frame_valid;
   frame_record_t                               frer_qm_frame;
-  class_mask_t                                 qm_bm_class_room;
+  class_mask_t [NUM_DEST-1:0]                  qm_bm_copy_room;
+  class_mask_t [NUM_DEST-1:0]                  sch_qm_pmac_mask;
   logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid;
   frame_len_t  [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_len;
   logic        [NUM_DEST-1:0]                  sch_qm_deq_valid;
@@ -69,7 +70,7 @@ module tb_qm;
     .qm_init_done           (qm_init_done),
     .frer_qm_frame_valid      (frer_qm_frame_valid),
     .frer_qm_frame            (frer_qm_frame),
-    .qm_bm_class_room       (qm_bm_class_room),
+    .qm_bm_copy_room        (qm_bm_copy_room),
     .qm_sch_head_valid      (qm_sch_head_valid),
     .qm_sch_head_len        (qm_sch_head_len),
     .sch_qm_deq_valid       (sch_qm_deq_valid),
@@ -77,6 +78,7 @@ module tb_qm;
     .sch_qm_deq_pmac        (sch_qm_deq_pmac),
     .sch_qm_deq_discard     (sch_qm_deq_discard),
     .qm_sch_deq_ready       (qm_sch_deq_ready),
+    .sch_qm_pmac_mask       (sch_qm_pmac_mask),
     .qm_bm_job_valid        (qm_bm_job_valid),
     .qm_bm_job              (qm_bm_job),
     .qm_mgmt_cpu_meta_valid (qm_mgmt_cpu_meta_valid),
@@ -412,10 +414,14 @@ module tb_qm;
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
-  // Offer one frame this cycle if its class has room, as admission would.
-  // Stimulus changes at the falling edge, the design samples at the rising one.
+  // Offer one frame this cycle with the copies that have room, as admission
+  // would. Stimulus changes at the falling edge, the design samples at the
+  // rising one.
   task automatic offer(frame_record_t rec);
-    next_valid = qm_bm_class_room[rec.lookup.tclass] && (rec.admit_mask != '0);
+    for (int p = 0; p < NUM_DEST; p++) begin
+      if (!qm_bm_copy_room[p][rec.lookup.tclass]) rec.admit_mask[p] = 1'b0;
+    end
+    next_valid = (rec.admit_mask != '0);
     next_rec   = rec;
     @(negedge clk);
     next_valid = 1'b0;
@@ -575,21 +581,21 @@ module tb_qm;
     int          bulk_level;
 
     for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    target  = NUM_DEST - 1;
     bcast   = '1;
     bcast[0] = 1'b0;
     saw_low = 1'b0;
     for (int i = 0; i < 4 * FIFO_DEPTH; i++) begin
       offer(make_frame(1, bcast));
-      if (!qm_bm_class_room[1]) saw_low = 1'b1;
+      if (!qm_bm_copy_room[target][1]) saw_low = 1'b1;
       // room of a class and the level of its FIFO agree
       bulk_level = int'(dut.fifo_level[1]);
-      if (qm_bm_class_room[1] != (bulk_level <= FIFO_DEPTH - ROOM_MARGIN)) fail("bulk room flag");
-      if (!qm_bm_class_room[7]) fail("priority room fell with bulk traffic");
+      if (qm_bm_copy_room[target][1] != (bulk_level <= FIFO_DEPTH - ROOM_MARGIN)) fail("bulk room flag");
+      if (!qm_bm_copy_room[target][7]) fail("priority room fell with bulk traffic");
     end
     if (!saw_low) fail("bulk room never fell");
 
     // the priority copy overtakes the queued broadcast copies
-    target  = NUM_DEST - 1;
     single  = '0;
     single[target] = 1'b1;
     bulk_level = int'(dut.fifo_level[1]);
@@ -608,9 +614,127 @@ module tb_qm;
     if (int'(d[15:8]) < FIFO_DEPTH - ROOM_MARGIN) fail("bulk FIFO peak below the room threshold");
     $display("case room: bulk FIFO peak %0d of %0d entries", d[15:8], FIFO_DEPTH);
     drain();
-    if (!qm_bm_class_room[1]) fail("bulk room did not return");
+    if (!qm_bm_copy_room[target][1]) fail("bulk room did not return");
     reg_access(1'b1, REG_FIFO_PEAK, '0, d, e);
     reg_read_expect(REG_FIFO_PEAK, 32'h0, 32'hFFFF);
+  endtask
+
+  // Expansion order from the specification: a copy is a priority copy when
+  // its class is in PRIORITY_MASK or it is express at a port that preempts.
+  class_mask_t priority_mask_model;
+
+  function automatic bit priority_copy(int port, int tclass);
+    return priority_mask_model[tclass]
+        || ((sch_qm_pmac_mask[port] != '0) && !sch_qm_pmac_mask[port][tclass]);
+  endfunction
+
+  // Cycles from the offer of a frame to its copy showing at a queue head
+  task automatic link_wait(int port, int tclass, int limit, output int waited);
+    waited = 0;
+    while (!qm_sch_head_valid[port][tclass] && waited <= limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    waited -= ADMIT_DELAY;
+  endtask
+
+  // Bulk broadcasts from every port but one, then express copies. The
+  // express copies must be linked ahead of the bulk copies still waiting.
+  task automatic case_express_copies();
+    localparam int EXPRESS_PORT = 1;
+    localparam int SOURCE_PORT  = 2;
+    localparam int BULK_PORT    = 3;                           // no preemption
+    localparam int SPLIT_PORT   = 4;                           // classes 4 to 7 preemptable
+    localparam int LOW_PORT     = 5;                           // class 0 preemptable
+    frame_record_t rec;
+    port_mask_t    bcast;
+    port_mask_t    split;
+    int            bulk_copies;
+    int            burst_start;
+    int            pending;
+    int            waited;
+    int            tclass;
+
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask[EXPRESS_PORT] = 8'h0F;
+    idle(8);
+
+    for (int trial = 0; trial < 2; trial++) begin
+      tclass      = 4 + trial;
+      bulk_copies = 0;
+      burst_start = int'(cycle);
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (i == SOURCE_PORT) continue;
+        bcast    = '1;
+        bcast[i] = 1'b0;
+        rec = make_frame($urandom_range(3), bcast);
+        rec.ingress_port = port_t'(i);
+        for (int p = 0; p < NUM_DEST; p++) begin
+          if (bcast[p] && priority_copy(p, int'(rec.lookup.tclass))) fail("broadcast copy is not bulk");
+          bulk_copies += int'(bcast[p]);
+        end
+        offer(rec);
+      end
+      if (!priority_copy(EXPRESS_PORT, tclass)) fail("express copy is not a priority copy");
+      rec = make_frame(tclass, port_mask_t'(1) << EXPRESS_PORT);
+      rec.ingress_port = port_t'(SOURCE_PORT);
+      // at most one bulk copy is linked a cycle
+      pending = bulk_copies - (int'(cycle) - burst_start);
+      if (pending <= LINK_LIMIT) fail("too few bulk copies queued ahead of the express copy");
+      offer(rec);
+      link_wait(EXPRESS_PORT, tclass, 400, waited);
+      $display("case express copies: class %0d copy at its head %0d cycles after delivery, %0d bulk copies waiting ahead",
+               tclass, waited, pending);
+      if (waited > LINK_LIMIT) fail("express copy waited behind bulk copies");
+      drain();
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    end
+
+    // One frame whose copies are express at two ports and preemptable or
+    // without preemption at two others
+    sch_qm_pmac_mask[SPLIT_PORT] = 8'hF0;
+    sch_qm_pmac_mask[LOW_PORT]   = 8'h01;
+    idle(8);
+    bulk_copies = 0;
+    burst_start = int'(cycle);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (i == SOURCE_PORT) continue;
+      // class 0 is express at the two ports left out
+      bcast    = '1;
+      bcast[i] = 1'b0;
+      bcast[SPLIT_PORT] = 1'b0;
+      bcast[LOW_PORT]   = 1'b0;
+      rec = make_frame(0, bcast);
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (bcast[p] && priority_copy(p, 0)) fail("broadcast copy is not bulk");
+        bulk_copies += int'(bcast[p]);
+      end
+      offer(rec);
+    end
+    split = '0;
+    split[EXPRESS_PORT] = 1'b1;
+    split[BULK_PORT]    = 1'b1;
+    split[SPLIT_PORT]   = 1'b1;
+    split[LOW_PORT]     = 1'b1;
+    if (!priority_copy(EXPRESS_PORT, 4) || !priority_copy(LOW_PORT, 4)
+        || priority_copy(BULK_PORT, 4) || priority_copy(SPLIT_PORT, 4)) begin
+      fail("split frame configuration");
+    end
+    pending = bulk_copies - (int'(cycle) - burst_start);
+    if (pending <= LINK_LIMIT + 2) fail("too few bulk copies queued ahead of the split frame");
+    offer(make_frame(4, split));
+    link_wait(EXPRESS_PORT, 4, 400, waited);
+    if (waited > LINK_LIMIT) fail("express copy of a split frame waited behind bulk copies");
+    link_wait(LOW_PORT, 4, 400, waited);
+    if (waited > LINK_LIMIT + 1) fail("second express copy of a split frame waited behind bulk copies");
+    if (qm_sch_head_valid[BULK_PORT][4] || qm_sch_head_valid[SPLIT_PORT][4]) begin
+      fail("bulk copy of a split frame linked ahead of earlier bulk copies");
+    end
+    $display("case express copies: split frame, express copies at their heads within %0d cycles, %0d bulk copies waiting ahead",
+             LINK_LIMIT + 1, pending);
+    drain();
+    sch_qm_pmac_mask = '0;
+    idle(8);
   endtask
 
   // Every descriptor is taken with no dequeue, links stop, and all return.
@@ -688,6 +812,8 @@ module tb_qm;
     next_valid         = 1'b0;
     next_rec           = '0;
     mgmt_qm_req        = '0;
+    sch_qm_pmac_mask   = '0;
+    priority_mask_model = 8'hC0;
     req_idle_max       = 0;
     allow_discard      = 1'b0;
     pad_checks         = 0;
@@ -708,6 +834,7 @@ module tb_qm;
     case_random(3000, 40, 1'b1);
     case_same_queue();
     case_room_and_priority();
+    case_express_copies();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
