@@ -206,7 +206,7 @@ The stack RAM needs no initialisation, because an index enters it only when it
 is returned. ``qm_init_done`` rises in the first cycle after reset, and the
 cache fills from the fresh counter in the next four cycles. When the pool is
 empty, expansion waits, the frame FIFOs fill and admission sees
-``qm_bm_class_room`` fall.
+``qm_bm_copy_room`` fall.
 
 5 Queue State and Timing
 ========================

@@ -1363,7 +1363,7 @@ module tb_bm;
     run_busy_port();
     check_quiet("busy port");
 
-    // random traffic: multicast, drops, discards, FRER refunds, class room
+    // random traffic: multicast, drops, discards, FRER refunds, copy room
     // and backpressure
     mode = MODE_RANDOM;
     default_controls();
