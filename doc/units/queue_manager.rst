@@ -312,6 +312,10 @@ express copies          One port preempting classes 0 to 3, a bulk broadcast
                         at their heads within seven cycles and its bulk copies
                         behind the broadcasts. Priority or bulk is taken from
                         the bench's own copy of the rule of section 2
+mask change             With the bulk FIFO at its room threshold, a port stops
+                        preempting while express frames to it arrive every
+                        cycle, at four offsets. No frame FIFO overflows and
+                        every copy keeps its queue order
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the

@@ -737,6 +737,44 @@ module tb_qm;
     idle(8);
   endtask
 
+  // With the bulk FIFO held at its room threshold, a port stops preempting
+  // while express frames to it keep coming, so their queue moves from the
+  // priority FIFO to the bulk FIFO. Frames admitted on the priority room just
+  // before the move must still find an entry.
+  task automatic case_mask_change();
+    localparam int EXPRESS_PORT = 1;
+    port_mask_t bcast;
+    port_mask_t single;
+    logic [31:0] d;
+    logic        e;
+    int          full_cycles;
+
+    bcast    = '1;
+    bcast[0] = 1'b0;
+    single   = port_mask_t'(1) << EXPRESS_PORT;
+    full_cycles = 0;
+    for (int trial = 0; trial < 8; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      sch_qm_pmac_mask[EXPRESS_PORT] = 8'h0F;
+      idle(8);
+      while (qm_bm_copy_room[2][0]) offer(make_frame(0, bcast));
+      for (int i = 0; i < trial % 4; i++) offer(make_frame(4, single));
+      sch_qm_pmac_mask[EXPRESS_PORT] = 8'h00;
+      for (int i = 0; i < 12; i++) begin
+        if (int'(dut.fifo_level[1]) >= FIFO_DEPTH - 2) full_cycles++;
+        offer(make_frame(4, single));
+      end
+      drain();
+    end
+    reg_access(1'b0, REG_ERRORS, '0, d, e);
+    $display("case mask change: 8 moves, %0d cycles with the bulk FIFO within two entries of full",
+             full_cycles);
+    if (d[0]) fail("frame FIFO overflow after a mask change");
+    if (full_cycles == 0) fail("bulk FIFO never near full at a mask change");
+    sch_qm_pmac_mask = '0;
+    idle(8);
+  endtask
+
   // Every descriptor is taken with no dequeue, links stop, and all return.
   task automatic case_pool_exhaustion();
     logic [31:0] d;
@@ -835,6 +873,7 @@ module tb_qm;
     case_same_queue();
     case_room_and_priority();
     case_express_copies();
+    case_mask_change();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
