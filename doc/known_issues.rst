@@ -514,9 +514,9 @@ not fixed.
 * An express copy to a port that preempts waits in expansion for every
   priority copy delivered before it, at up to two cycles each. The worst
   ``residence_busy`` trial (172.9 ns, ``make top-default.residence_busy``)
-  leaves 208.2 ns of the 381.1 ns target, room for 46 such copies. A burst of
-  express-class broadcasts with preemption on every port can exceed it. No
-  test sends one.
+  leaves 208.2 ns of the 381.1 ns target in the default build, room for 46
+  such copies. A burst of express-class broadcasts with preemption on every
+  port can exceed it. No test sends one.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
 * An event prepared before a configuration change was planned takes
