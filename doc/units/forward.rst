@@ -280,7 +280,9 @@ buckets in one cycle, decides in the next from the RAM output, and writes the
 changed ways in a later cycle. No other operation runs in between, so every
 operation is atomic with respect to the others. The engine uses only cycles
 without a lookup read, and takes the next operation in the cycle the last one
-ends.
+ends. A learn from a hint (below) taken in the cycle that an operation ends
+without a write loads its own entry for the write, in place of the rows of
+the operation that ended.
 
 A learn is done with a single write when a current hint for its key is held.
 Every SA read at S4 leaves a hint in a table of 16, one for each of the last

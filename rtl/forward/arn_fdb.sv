@@ -714,19 +714,21 @@ module arn_fdb
     end
   end
 
-  // rows to write, whole ways from the engine or one slot from a hint
+  // Rows to write, one slot from a hint or whole ways from the engine. A hint
+  // write goes first because it can be taken in the cycle an operation ends
+  // in ENG_CALC without a write.
   always_ff @(posedge core_clk) begin
-    if (state_q == ENG_CALC) begin
-      new_row_q <= calc_row;
-      for (int w = 0; w < FDB_WAYS; w++) begin
-        write_slot_q[w] <= {FDB_SLOTS{calc_write[w]}};
-      end
-    end else if (fast_write) begin
+    if (fast_write) begin
       new_row_q[head_hint.way][head_hint.slot] <= '{valid: 1'b1, static_entry: 1'b0, age: 1'b1,
                                                     vid: learn_head.vid, mac: learn_head.mac,
                                                     port: learn_head.port};
       for (int w = 0; w < FDB_WAYS; w++) begin
         write_slot_q[w] <= (w[0] == head_hint.way) ? FDB_SLOTS'(1) << head_hint.slot : '0;
+      end
+    end else if (state_q == ENG_CALC) begin
+      new_row_q <= calc_row;
+      for (int w = 0; w < FDB_WAYS; w++) begin
+        write_slot_q[w] <= {FDB_SLOTS{calc_write[w]}};
       end
     end
   end

@@ -15,6 +15,7 @@ module arn_fdb_checker
   input logic       lkp_valid_s3,
   input logic       lkp_valid_s4,
   input logic       fdb_regs_busy,
+  input logic       engine_write,
   input logic       fdb_learn_overflow,
   input logic [3:0] age_pending,
   input logic       age_due,
@@ -173,6 +174,11 @@ module arn_fdb_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     age_wait_q < 8'(AGE_WAIT_BOUND))
   else $error("aging visit waited past its bound");
+
+  a_write_slots :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    engine_write |-> (|way0_slots) || (|way1_slots))
+  else $error("FDB engine write enables no slot");
 
   a_write_replaces :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !write_replaces)

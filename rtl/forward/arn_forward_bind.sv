@@ -28,6 +28,7 @@ bind arn_fdb arn_fdb_checker #(
   .lkp_valid_s3       (lkp_valid_s3),
   .lkp_valid_s4       (lkp_valid_s4),
   .fdb_regs_busy      (fdb_regs_busy),
+  .engine_write       (state_q == ENG_WRITE),
   .fdb_learn_overflow (fdb_learn_overflow),
   .age_pending        (u_aging.pending_q),
   .age_due            (age_due),

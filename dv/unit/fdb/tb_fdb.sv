@@ -1,12 +1,12 @@
 // =============================================================================
-// tb_fdb.sv : FDB learning rate at the 64-byte line rate
+// tb_fdb.sv : FDB learning and command cases
 // =============================================================================
 
 module tb_fdb;
 
   tb_fwd #(
-    .LEARN_RATE_ONLY (1'b1),
-    .WATCHDOG        (3_000_000)
+    .FDB_ONLY (1'b1),
+    .WATCHDOG (3_000_000)
   ) u_tb ();
 
 endmodule

@@ -2,12 +2,13 @@
 // tb_fwd.sv : forwarding unit testbench
 // =============================================================================
 
-// LEARN_RATE_ONLY runs the learning rate case alone, for the unit-fdb test.
+// FDB_ONLY runs the FDB learning and command cases alone, for the unit-fdb
+// test.
 // WATCHDOG is about twice the cycles of the longest passing run: make
 // unit-fwd ends at cycle 317,000. The fdb and stream table wrappers keep
 // the bound of 3,000,000 cycles, which their runs were not measured against.
 module tb_fwd #(
-  parameter bit     LEARN_RATE_ONLY = 1'b0,
+  parameter bit     FDB_ONLY = 1'b0,
   parameter longint WATCHDOG        = 640_000
 );
 
@@ -1496,6 +1497,70 @@ module tb_fwd #(
     $display("case learn rate: conflicts done, buckets %0d and %0d", b0, b1);
   endtask
 
+  bit learn_stop;
+
+  // New stations in VLAN 1, one frame every 250 ns (112 and 113 cycles in
+  // turn) spread over the ports, each looked up 450 cycles (1 us) after the
+  // last frame. The half cycle moves the frames across the phases of a
+  // 32-cycle aging visit.
+  task automatic learn_stations(int first, int count, string what);
+    logic [31:0]  status;
+    logic [31:0]  entry;
+    logic [31:0]  overflow;
+    logic [31:0]  full;
+    model_entry_t expect_entry;
+    int           missing;
+    for (int n = 0; n < count; n++) begin
+      send(port_frame(port_channel(n % NUM_PORTS, 0), MAC_BROADCAST, station(first + n), TAG_NONE,
+                      0, 0, 60));
+      repeat (112 + n % 2) @(posedge core_clk);
+    end
+    repeat (450) @(posedge core_clk);
+    learn_stop = 1;
+    drain();
+    missing = 0;
+    for (int n = 0; n < count; n++) begin
+      if (!model_lookup(1, station(first + n), expect_entry)) begin
+        $fatal(1, "%s: station %0d not learned by the model", what, n);
+      end
+      fdb_command(CMD_LOOKUP, 1, station(first + n), 0, 0, 0, status, entry);
+      if (!status[2] || entry[3:0] != 4'(expect_entry.port)) begin
+        missing++;
+      end
+    end
+    reg_read(ADDR_LEARN_OVERFLOW, overflow);
+    reg_read(ADDR_LEARN_FULL, full);
+    if (missing != 0 || overflow != 0 || full != 32'(model_learn_full)) begin
+      $fatal(1, "%s: %0d of %0d stations missing, LEARN_OVERFLOW %0d, LEARN_FULL %0d",
+             what, missing, count, overflow, full);
+    end
+  endtask
+
+  // Learns taken as a management lookup ends, the lookups written back to
+  // back, each as soon as the last is accepted
+  task automatic case_learn_commands();
+    logic [31:0] rdata;
+    bit          error;
+    reg_write(ADDR_LEARN_OVERFLOW, 0);
+    reg_write(ADDR_FDB_MAC_LO, 32'h0000_7777);
+    reg_write(ADDR_FDB_MAC_HI, {4'h0, 12'd1, 16'h0200});
+    learn_stop = 0;
+    fork
+      learn_stations(32000, 40, "learns with commands");
+      while (!learn_stop) begin
+        reg_access(1, ADDR_FDB_CMD, CMD_LOOKUP, rdata, error);
+      end
+    join
+    $display("case learn commands: done");
+  endtask
+
+  // Learns taken as an aging visit ends, a visit every 32 cycles
+  task automatic case_learn_aging();
+    reg_write(ADDR_AGE_PERIOD, 1);
+    learn_stations(32100, 80, "learns with aging");
+    $display("case learn aging: done");
+  endtask
+
   task automatic case_saturate();
     logic [31:0] overflow;
     reg_write(ADDR_LEARN_OVERFLOW, 0);
@@ -1991,8 +2056,10 @@ module tb_fwd #(
 
     case_init();
     reg_write(ADDR_AGE_PERIOD, 0);
-    if (LEARN_RATE_ONLY) begin
+    if (FDB_ONLY) begin
       case_learn_rate();
+      case_learn_commands();
+      case_learn_aging();
       $display("PASS");
       $finish;
     end
