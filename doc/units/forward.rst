@@ -174,6 +174,11 @@ Bits    Name             Meaning
 5 Table Windows
 ===============
 
+Each table is changed and read through a window of data registers and a
+command register. The busy bit of a window is set from the command write
+until the cycle in which done is set and the result registers are loaded, so
+a status read shows at least one of the two.
+
 5.1 VLAN window
 ---------------
 
@@ -185,9 +190,9 @@ with an error and has no effect. Writes to the data registers are ignored
 while a command is busy.
 
 The VLAN RAM is read once per frame in S2. Since two start words are never
-taken in consecutive cycles, a management access waits at most one cycle and
-is done within three cycles of the command write, which the checker bound
-into ``arn_vlan_table`` asserts. A lookup whose read comes
+taken in consecutive cycles, a management access waits at most one cycle,
+and busy lasts at most four cycles, which the checker bound into
+``arn_vlan_table`` asserts. A lookup whose read comes
 before a management write sees the old entry, and one whose read comes after
 it sees the new entry.
 

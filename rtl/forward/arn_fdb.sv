@@ -743,7 +743,9 @@ module arn_fdb
     end
   end
 
-  assign fdb_regs_busy = mgmt_pending_q;
+  // Busy covers the done cycle, so the window shows busy until its done flag
+  // and result registers are loaded.
+  assign fdb_regs_busy = mgmt_pending_q || fdb_regs_done;
 
   // ---------------------------------------------------------------------------
   // Slot RAMs

@@ -93,7 +93,9 @@ module arn_vlan_table
     end
   end
 
-  assign vlan_regs_busy = mgmt_pending_q || mgmt_read_return_q;
+  // Busy covers the done cycle, so the window shows busy until its done flag
+  // and result registers are loaded.
+  assign vlan_regs_busy = mgmt_pending_q || mgmt_read_return_q || vlan_regs_done;
 
   // ---------------------------------------------------------------------------
   // Table RAM

@@ -844,17 +844,31 @@ module tb_fwd #(
     reg_write(ADDR_PORT_CLASS + 16 * port, value);
   endtask
 
+  // Status of a table window read until DONE. Every read before DONE must
+  // show BUSY, or software could take the last command's result for this one.
+  task automatic await_done(input int addr, input longint start, input longint bound,
+                            input string what, output logic [31:0] status);
+    forever begin
+      reg_read(addr, status);
+      if (status[1:0] == 2'b10) begin
+        break;
+      end
+      if (status[1:0] != 2'b01) begin
+        $fatal(1, "%s: status %h %0d cycles after the command, neither BUSY nor DONE", what,
+               status, cycle - start);
+      end
+      if (cycle - start > bound) begin
+        $fatal(1, "%s: command not done in %0d cycles", what, bound);
+      end
+    end
+  endtask
+
   task automatic vlan_command(int command);
     logic [31:0] status;
     longint      start;
     start = cycle;
     reg_write(ADDR_VLAN_CMD, command);
-    do begin
-      reg_read(ADDR_VLAN_CMD, status);
-      if (cycle - start > MGMT_BOUND) begin
-        $fatal(1, "VLAN command not done in %0d cycles", MGMT_BOUND);
-      end
-    end while (status[1:0] != 2'b10);
+    await_done(ADDR_VLAN_CMD, start, MGMT_BOUND, "VLAN command", status);
   endtask
 
   task automatic set_vlan(int vid, port_mask_t member, port_mask_t untagged, bit learn);
@@ -896,12 +910,7 @@ module tb_fwd #(
     reg_write(ADDR_FDB_INDEX, index);
     start = cycle;
     reg_write(ADDR_FDB_CMD, command);
-    do begin
-      reg_read(ADDR_FDB_CMD, status);
-      if (cycle - start > MGMT_BOUND + 64) begin
-        $fatal(1, "FDB command not done in time");
-      end
-    end while (status[1:0] != 2'b10);
+    await_done(ADDR_FDB_CMD, start, MGMT_BOUND + 64, "FDB command", status);
     reg_read(ADDR_FDB_ENTRY, entry);
   endtask
 
@@ -1561,6 +1570,26 @@ module tb_fwd #(
     $display("case learn aging: done");
   endtask
 
+  // Inserts and lookups of new keys, alternating, each after a random pause
+  // so that the aging visits fall at every point of the command. The status
+  // checks are in fdb_command.
+  task automatic case_fdb_status();
+    logic [31:0] status;
+    logic [31:0] entry;
+    for (int n = 0; n < 80; n++) begin
+      repeat ($urandom_range(31)) @(posedge core_clk);
+      fdb_insert(1, station(32200 + n), n % NUM_PORTS, 0);
+      repeat ($urandom_range(31)) @(posedge core_clk);
+      fdb_command(CMD_LOOKUP, 1, station(32200 + n), 0, 0, 0, status, entry);
+      if (status[3:2] != 2'b01 || entry[3:0] != 4'(n % NUM_PORTS)) begin
+        $fatal(1, "FDB status: lookup %0d status %h entry %h, expected found on port %0d", n,
+               status, entry, n % NUM_PORTS);
+      end
+    end
+    reg_write(ADDR_AGE_PERIOD, 0);
+    $display("case fdb status: done");
+  endtask
+
   task automatic case_saturate();
     logic [31:0] overflow;
     reg_write(ADDR_LEARN_OVERFLOW, 0);
@@ -2060,6 +2089,7 @@ module tb_fwd #(
       case_learn_rate();
       case_learn_commands();
       case_learn_aging();
+      case_fdb_status();
       $display("PASS");
       $finish;
     end
