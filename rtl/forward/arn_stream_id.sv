@@ -272,6 +272,7 @@ module arn_stream_id
   logic       apply_stash;
   sid_stash_index_t apply_stash_index;
   logic       refuse;
+  logic       index_stash;
 
   always_comb begin
     apply_row         = 1'b0;
@@ -298,6 +299,9 @@ module arn_stream_id
       end
     end
   end
+
+  // the entry found, in the stash for any command, or the stash entry taken
+  assign index_stash = found ? found_stash : apply_stash;
 
   always_comb begin
     for (int w = 0; w < SID_WAYS; w++) begin
@@ -397,14 +401,16 @@ module arn_stream_id
           sid_regs_full   <= refuse;
           sid_refused     <= refuse;
           sid_regs_handle <= handle_q;
-          sid_regs_index  <= '{stash:  apply_stash,
+          sid_regs_index  <= '{stash:  index_stash,
                                way:    apply_way,
                                bucket: 10'(bucket_q[apply_way]),
                                slot:   apply_slot};
-          if (apply_stash) begin
+          if (index_stash) begin
             sid_regs_index.bucket <= 10'(apply_stash_index[2]);
             sid_regs_index.slot   <= apply_stash_index[1:0];
             sid_regs_index.way    <= 1'b0;
+          end
+          if (apply_stash) begin
             stash_q[!bank_q][apply_stash_index] <= new_entry;
           end
           if (found && cmd_q == SID_CMD_LOOKUP) begin

@@ -371,15 +371,25 @@ module tb_fwd #(
     model_sid_refused = 0;
   endfunction
 
-  // Applies a command to the shadow model and returns found and full.
+  // SID_INDEX of a location, the stash taken as way 2
+  function automatic int sid_index(int way, int slot, logic [59:0] key);
+    if (way == 2) begin
+      return 'h2000 | slot;
+    end
+    return (way << 12) | (sid_bucket(way, key) << 2) | slot;
+  endfunction
+
+  // Applies a command to the shadow model and returns found, full and the
+  // SID_INDEX of the entry found or inserted, -1 for none.
   function automatic void model_sid_command(int cmd, logic [59:0] key, int handle,
                                             output bit found, output bit full,
-                                            output int handle_out);
+                                            output int handle_out, output int index);
     int way;
     int slot;
     found      = sid_find(sid_shadow, key, way, slot);
     full       = 0;
     handle_out = handle;
+    index      = found ? sid_index(way, slot, key) : -1;
     if (found) begin
       if (way == 2) begin
         handle_out = sid_shadow.stash[slot].handle;
@@ -409,6 +419,7 @@ module tb_fwd #(
           end
         end
         sid_shadow.way[way][sid_bucket(way, key)][slot] = '{valid: 1, key: key, handle: handle};
+        index = sid_index(way, slot, key);
       end else begin
         slot = -1;
         for (int i = 7; i >= 0; i--) begin
@@ -418,6 +429,7 @@ module tb_fwd #(
         end
         if (slot >= 0) begin
           sid_shadow.stash[slot] = '{valid: 1, key: key, handle: handle};
+          index = sid_index(2, slot, key);
         end else begin
           full = 1;
           model_sid_refused++;
@@ -1826,6 +1838,7 @@ module tb_fwd #(
     bit          found;
     bit          full;
     int          handle_out;
+    int          index;
     reg_write(ADDR_SID_MAC_LO, key[31:0]);
     reg_write(ADDR_SID_MAC_HI, {4'h0, key[59:48], key[47:32]});
     reg_write(ADDR_SID_HANDLE, handle);
@@ -1836,7 +1849,7 @@ module tb_fwd #(
         break;
       end
     end
-    model_sid_command(cmd, key, handle, found, full, handle_out);
+    model_sid_command(cmd, key, handle, found, full, handle_out, index);
     if (status[3:0] !== {full, found, 2'b10}) begin
       $fatal(1, "%s: stream command %0d on %h status %b, expected found %0d full %0d",
              what, cmd, key, status[3:0], found, full);
@@ -1845,6 +1858,13 @@ module tb_fwd #(
       reg_read(ADDR_SID_HANDLE, rdata);
       if (rdata != 32'(handle_out)) begin
         $fatal(1, "%s: lookup of %h gives handle %0d, expected %0d", what, key, rdata, handle_out);
+      end
+    end
+    if (index >= 0) begin
+      reg_read(ADDR_SID_INDEX, rdata);
+      if (rdata != 32'(index)) begin
+        $fatal(1, "%s: stream command %0d on %h gives SID_INDEX %h, expected %h", what, cmd, key,
+               rdata, index);
       end
     end
   endtask
@@ -1959,6 +1979,10 @@ module tb_fwd #(
         end
       end
     end
+    // lookups of the first two stash entries and of a way entry
+    sid_command(3, keys[8], 0, "stream full stash lookup");
+    sid_command(3, keys[9], 0, "stream full stash lookup");
+    sid_command(3, keys[2], 0, "stream full way lookup");
     expect_reg(ADDR_SID_REFUSED, 1, "stream full: refused counter");
     sid_command(1, keys[16], 16, "stream full second refusal");
     expect_reg(ADDR_SID_REFUSED, 2, "stream full: refused counter");
