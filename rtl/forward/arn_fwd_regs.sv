@@ -241,7 +241,7 @@ module arn_fwd_regs
   logic        vlan_cmd_ok;
   logic        vlan_cmd_write_q;
 
-  assign vlan_cmd_ok = !vlan_regs_busy && (wdata[1:0] == 2'd1 || wdata[1:0] == 2'd2);
+  assign vlan_cmd_ok = !vlan_regs_busy && (wdata == 32'd1 || wdata == 32'd2);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -301,7 +301,7 @@ module arn_fwd_regs
   logic       fdb_full_q;
   logic       fdb_cmd_ok;
 
-  assign fdb_cmd_ok = !fdb_regs_busy && wdata[2:0] != 3'd0 && wdata[2:0] <= 3'd4;
+  assign fdb_cmd_ok = !fdb_regs_busy && wdata != '0 && wdata <= 32'd4;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -1141,6 +1141,54 @@ module tb_fwd #(
     $display("case vlan: done");
   endtask
 
+  // A command register takes only its listed values. Any other word, also
+  // one whose low bits hold a command, is refused and has no effect.
+  task automatic refuse_command(int addr, logic [31:0] value);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1, addr, value, rdata, error);
+    if (!error) begin
+      $fatal(1, "command value %h to %h accepted", value, addr);
+    end
+  endtask
+
+  task automatic case_command_values();
+    logic [31:0] vlan_values [5] = '{32'h8000_0001, 32'h8000_0002, 32'h5, 32'h6, 32'h102};
+    logic [31:0] fdb_values  [4] = '{32'h9, 32'h8000_0001, 32'hB, 32'h4000_0003};
+    logic [31:0] other_values [3] = '{32'h8000_0001, 32'h102, 32'h5};
+    logic [31:0] status;
+    logic [31:0] entry;
+    port_mask_t  member;
+    // VLAN 10 read, then data registers that differ from it
+    reg_write(ADDR_VLAN_INDEX, 10);
+    vlan_command(1);
+    member = ~model_member[10];
+    reg_write(ADDR_VLAN_MEMBER, 32'(member));
+    foreach (vlan_values[i]) begin
+      refuse_command(ADDR_VLAN_CMD, vlan_values[i]);
+    end
+    expect_reg(ADDR_VLAN_CMD, 2, "refused VLAN commands: status");
+    expect_reg(ADDR_VLAN_MEMBER, 32'(member), "refused VLAN commands: data registers");
+    check_vlan(10);
+    // a new key in the FDB key registers after a lookup that found nothing
+    fdb_command(CMD_LOOKUP, 1, station(90), 3, 0, 0, status, entry);
+    if (status[3:0] != 4'b0010) begin
+      $fatal(1, "refused FDB commands: lookup status %h", status);
+    end
+    foreach (fdb_values[i]) begin
+      refuse_command(ADDR_FDB_CMD, fdb_values[i]);
+    end
+    expect_reg(ADDR_FDB_CMD, status, "refused FDB commands: status");
+    check_fdb(1, station(90), "refused FDB commands");
+    foreach (other_values[i]) begin
+      refuse_command(ADDR_SID_CMD, other_values[i]);
+      refuse_command(ADDR_SF_CMD, other_values[i]);
+      refuse_command(ADDR_STREAM_COMMIT, other_values[i]);
+    end
+    expect_reg(ADDR_STREAM_COMMIT, 0, "refused commit");
+    $display("case command values: done");
+  endtask
+
   task automatic case_learning();
     tb_frame frame;
     // station move
@@ -2119,6 +2167,7 @@ module tb_fwd #(
     end
     case_basic();
     case_vlan();
+    case_command_values();
     case_learning();
     case_traps();
     case_cpu();
