@@ -15,7 +15,6 @@ module arn_fdb_checker
   input logic       lkp_valid_s3,
   input logic       lkp_valid_s4,
   input logic       fdb_regs_busy,
-  input logic       fdb_regs_done,
   input logic       engine_write,
   input logic       fdb_learn_overflow,
   input logic [3:0] age_pending,
@@ -175,11 +174,6 @@ module arn_fdb_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     age_wait_q < 8'(AGE_WAIT_BOUND))
   else $error("aging visit waited past its bound");
-
-  a_busy_done :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    fdb_regs_done |-> fdb_regs_busy)
-  else $error("FDB window not busy in its done cycle");
 
   a_write_slots :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -28,7 +28,6 @@ bind arn_fdb arn_fdb_checker #(
   .lkp_valid_s3       (lkp_valid_s3),
   .lkp_valid_s4       (lkp_valid_s4),
   .fdb_regs_busy      (fdb_regs_busy),
-  .fdb_regs_done      (fdb_regs_done),
   .engine_write       (state_q == ENG_WRITE),
   .fdb_learn_overflow (fdb_learn_overflow),
   .age_pending        (u_aging.pending_q),
@@ -62,6 +61,5 @@ bind arn_fdb arn_fifo_checker #(
 bind arn_vlan_table arn_vlan_table_checker u_vlan_table_checker (
   .core_clk       (core_clk),
   .core_rst_n     (core_rst_n),
-  .vlan_regs_busy (vlan_regs_busy),
-  .vlan_regs_done (vlan_regs_done)
+  .vlan_regs_busy (vlan_regs_busy)
 );

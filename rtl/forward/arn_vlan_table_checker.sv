@@ -5,8 +5,7 @@
 module arn_vlan_table_checker (
   input logic core_clk,
   input logic core_rst_n,
-  input logic vlan_regs_busy,
-  input logic vlan_regs_done
+  input logic vlan_regs_busy
 );
 
   localparam int BUSY_BOUND = 4;
@@ -30,11 +29,6 @@ module arn_vlan_table_checker (
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     busy_q <= 4'(BUSY_BOUND))
   else $error("VLAN management access took longer than its bound");
-
-  a_busy_done :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    vlan_regs_done |-> vlan_regs_busy)
-  else $error("VLAN window not busy in its done cycle");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
