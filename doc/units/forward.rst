@@ -174,6 +174,11 @@ Bits    Name             Meaning
 5 Table Windows
 ===============
 
+Each table is changed and read through a window of data registers and a
+command register. The busy bit of a window is set from the command write
+until the cycle in which done is set and the result registers are loaded, so
+a status read shows at least one of the two.
+
 5.1 VLAN window
 ---------------
 
@@ -185,9 +190,9 @@ with an error and has no effect. Writes to the data registers are ignored
 while a command is busy.
 
 The VLAN RAM is read once per frame in S2. Since two start words are never
-taken in consecutive cycles, a management access waits at most one cycle and
-is done within three cycles of the command write, which the checker bound
-into ``arn_vlan_table`` asserts. A lookup whose read comes
+taken in consecutive cycles, a management access waits at most one cycle,
+and busy lasts at most four cycles, which the checker bound into
+``arn_vlan_table`` asserts. A lookup whose read comes
 before a management write sees the old entry, and one whose read comes after
 it sees the new entry.
 
@@ -280,7 +285,9 @@ buckets in one cycle, decides in the next from the RAM output, and writes the
 changed ways in a later cycle. No other operation runs in between, so every
 operation is atomic with respect to the others. The engine uses only cycles
 without a lookup read, and takes the next operation in the cycle the last one
-ends.
+ends. A learn from a hint (below) taken in the cycle that an operation ends
+without a write loads its own entry for the write, in place of the rows of
+the operation that ended.
 
 A learn is done with a single write when a current hint for its key is held.
 Every SA read at S4 leaves a hint in a table of 16, one for each of the last

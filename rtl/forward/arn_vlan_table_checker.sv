@@ -8,7 +8,7 @@ module arn_vlan_table_checker (
   input logic vlan_regs_busy
 );
 
-  localparam int BUSY_BOUND = 3;
+  localparam int BUSY_BOUND = 4;
 
   logic [3:0] busy_q;
 

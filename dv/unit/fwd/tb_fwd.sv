@@ -2,12 +2,13 @@
 // tb_fwd.sv : forwarding unit testbench
 // =============================================================================
 
-// LEARN_RATE_ONLY runs the learning rate case alone, for the unit-fdb test.
+// FDB_ONLY runs the FDB learning and command cases alone, for the unit-fdb
+// test.
 // WATCHDOG is about twice the cycles of the longest passing run: make
 // unit-fwd ends at cycle 317,000. The fdb and stream table wrappers keep
 // the bound of 3,000,000 cycles, which their runs were not measured against.
 module tb_fwd #(
-  parameter bit     LEARN_RATE_ONLY = 1'b0,
+  parameter bit     FDB_ONLY = 1'b0,
   parameter longint WATCHDOG        = 640_000
 );
 
@@ -370,15 +371,25 @@ module tb_fwd #(
     model_sid_refused = 0;
   endfunction
 
-  // Applies a command to the shadow model and returns found and full.
+  // SID_INDEX of a location, the stash taken as way 2
+  function automatic int sid_index(int way, int slot, logic [59:0] key);
+    if (way == 2) begin
+      return 'h2000 | slot;
+    end
+    return (way << 12) | (sid_bucket(way, key) << 2) | slot;
+  endfunction
+
+  // Applies a command to the shadow model and returns found, full and the
+  // SID_INDEX of the entry found or inserted, -1 for none.
   function automatic void model_sid_command(int cmd, logic [59:0] key, int handle,
                                             output bit found, output bit full,
-                                            output int handle_out);
+                                            output int handle_out, output int index);
     int way;
     int slot;
     found      = sid_find(sid_shadow, key, way, slot);
     full       = 0;
     handle_out = handle;
+    index      = found ? sid_index(way, slot, key) : -1;
     if (found) begin
       if (way == 2) begin
         handle_out = sid_shadow.stash[slot].handle;
@@ -408,6 +419,7 @@ module tb_fwd #(
           end
         end
         sid_shadow.way[way][sid_bucket(way, key)][slot] = '{valid: 1, key: key, handle: handle};
+        index = sid_index(way, slot, key);
       end else begin
         slot = -1;
         for (int i = 7; i >= 0; i--) begin
@@ -417,6 +429,7 @@ module tb_fwd #(
         end
         if (slot >= 0) begin
           sid_shadow.stash[slot] = '{valid: 1, key: key, handle: handle};
+          index = sid_index(2, slot, key);
         end else begin
           full = 1;
           model_sid_refused++;
@@ -843,17 +856,31 @@ module tb_fwd #(
     reg_write(ADDR_PORT_CLASS + 16 * port, value);
   endtask
 
+  // Status of a table window read until DONE. Every read before DONE must
+  // show BUSY, or software could take the last command's result for this one.
+  task automatic await_done(input int addr, input longint start, input longint bound,
+                            input string what, output logic [31:0] status);
+    forever begin
+      reg_read(addr, status);
+      if (status[1:0] == 2'b10) begin
+        break;
+      end
+      if (status[1:0] != 2'b01) begin
+        $fatal(1, "%s: status %h %0d cycles after the command, neither BUSY nor DONE", what,
+               status, cycle - start);
+      end
+      if (cycle - start > bound) begin
+        $fatal(1, "%s: command not done in %0d cycles", what, bound);
+      end
+    end
+  endtask
+
   task automatic vlan_command(int command);
     logic [31:0] status;
     longint      start;
     start = cycle;
     reg_write(ADDR_VLAN_CMD, command);
-    do begin
-      reg_read(ADDR_VLAN_CMD, status);
-      if (cycle - start > MGMT_BOUND) begin
-        $fatal(1, "VLAN command not done in %0d cycles", MGMT_BOUND);
-      end
-    end while (status[1:0] != 2'b10);
+    await_done(ADDR_VLAN_CMD, start, MGMT_BOUND, "VLAN command", status);
   endtask
 
   task automatic set_vlan(int vid, port_mask_t member, port_mask_t untagged, bit learn);
@@ -895,12 +922,7 @@ module tb_fwd #(
     reg_write(ADDR_FDB_INDEX, index);
     start = cycle;
     reg_write(ADDR_FDB_CMD, command);
-    do begin
-      reg_read(ADDR_FDB_CMD, status);
-      if (cycle - start > MGMT_BOUND + 64) begin
-        $fatal(1, "FDB command not done in time");
-      end
-    end while (status[1:0] != 2'b10);
+    await_done(ADDR_FDB_CMD, start, MGMT_BOUND + 64, "FDB command", status);
     reg_read(ADDR_FDB_ENTRY, entry);
   endtask
 
@@ -1117,6 +1139,54 @@ module tb_fwd #(
       $fatal(1, "VLAN drop counter %0d, expected %0d", count, model_vlan_drop);
     end
     $display("case vlan: done");
+  endtask
+
+  // A command register takes only its listed values. Any other word, also
+  // one whose low bits hold a command, is refused and has no effect.
+  task automatic refuse_command(int addr, logic [31:0] value);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1, addr, value, rdata, error);
+    if (!error) begin
+      $fatal(1, "command value %h to %h accepted", value, addr);
+    end
+  endtask
+
+  task automatic case_command_values();
+    logic [31:0] vlan_values [5] = '{32'h8000_0001, 32'h8000_0002, 32'h5, 32'h6, 32'h102};
+    logic [31:0] fdb_values  [4] = '{32'h9, 32'h8000_0001, 32'hB, 32'h4000_0003};
+    logic [31:0] other_values [3] = '{32'h8000_0001, 32'h102, 32'h5};
+    logic [31:0] status;
+    logic [31:0] entry;
+    port_mask_t  member;
+    // VLAN 10 read, then data registers that differ from it
+    reg_write(ADDR_VLAN_INDEX, 10);
+    vlan_command(1);
+    member = ~model_member[10];
+    reg_write(ADDR_VLAN_MEMBER, 32'(member));
+    foreach (vlan_values[i]) begin
+      refuse_command(ADDR_VLAN_CMD, vlan_values[i]);
+    end
+    expect_reg(ADDR_VLAN_CMD, 2, "refused VLAN commands: status");
+    expect_reg(ADDR_VLAN_MEMBER, 32'(member), "refused VLAN commands: data registers");
+    check_vlan(10);
+    // a new key in the FDB key registers after a lookup that found nothing
+    fdb_command(CMD_LOOKUP, 1, station(90), 3, 0, 0, status, entry);
+    if (status[3:0] != 4'b0010) begin
+      $fatal(1, "refused FDB commands: lookup status %h", status);
+    end
+    foreach (fdb_values[i]) begin
+      refuse_command(ADDR_FDB_CMD, fdb_values[i]);
+    end
+    expect_reg(ADDR_FDB_CMD, status, "refused FDB commands: status");
+    check_fdb(1, station(90), "refused FDB commands");
+    foreach (other_values[i]) begin
+      refuse_command(ADDR_SID_CMD, other_values[i]);
+      refuse_command(ADDR_SF_CMD, other_values[i]);
+      refuse_command(ADDR_STREAM_COMMIT, other_values[i]);
+    end
+    expect_reg(ADDR_STREAM_COMMIT, 0, "refused commit");
+    $display("case command values: done");
   endtask
 
   task automatic case_learning();
@@ -1496,6 +1566,90 @@ module tb_fwd #(
     $display("case learn rate: conflicts done, buckets %0d and %0d", b0, b1);
   endtask
 
+  bit learn_stop;
+
+  // New stations in VLAN 1, one frame every 250 ns (112 and 113 cycles in
+  // turn) spread over the ports, each looked up 450 cycles (1 us) after the
+  // last frame. The half cycle moves the frames across the phases of a
+  // 32-cycle aging visit.
+  task automatic learn_stations(int first, int count, string what);
+    logic [31:0]  status;
+    logic [31:0]  entry;
+    logic [31:0]  overflow;
+    logic [31:0]  full;
+    model_entry_t expect_entry;
+    int           missing;
+    for (int n = 0; n < count; n++) begin
+      send(port_frame(port_channel(n % NUM_PORTS, 0), MAC_BROADCAST, station(first + n), TAG_NONE,
+                      0, 0, 60));
+      repeat (112 + n % 2) @(posedge core_clk);
+    end
+    repeat (450) @(posedge core_clk);
+    learn_stop = 1;
+    drain();
+    missing = 0;
+    for (int n = 0; n < count; n++) begin
+      if (!model_lookup(1, station(first + n), expect_entry)) begin
+        $fatal(1, "%s: station %0d not learned by the model", what, n);
+      end
+      fdb_command(CMD_LOOKUP, 1, station(first + n), 0, 0, 0, status, entry);
+      if (!status[2] || entry[3:0] != 4'(expect_entry.port)) begin
+        missing++;
+      end
+    end
+    reg_read(ADDR_LEARN_OVERFLOW, overflow);
+    reg_read(ADDR_LEARN_FULL, full);
+    if (missing != 0 || overflow != 0 || full != 32'(model_learn_full)) begin
+      $fatal(1, "%s: %0d of %0d stations missing, LEARN_OVERFLOW %0d, LEARN_FULL %0d",
+             what, missing, count, overflow, full);
+    end
+  endtask
+
+  // Learns taken as a management lookup ends, the lookups written back to
+  // back, each as soon as the last is accepted
+  task automatic case_learn_commands();
+    logic [31:0] rdata;
+    bit          error;
+    reg_write(ADDR_LEARN_OVERFLOW, 0);
+    reg_write(ADDR_FDB_MAC_LO, 32'h0000_7777);
+    reg_write(ADDR_FDB_MAC_HI, {4'h0, 12'd1, 16'h0200});
+    learn_stop = 0;
+    fork
+      learn_stations(32000, 40, "learns with commands");
+      while (!learn_stop) begin
+        reg_access(1, ADDR_FDB_CMD, CMD_LOOKUP, rdata, error);
+      end
+    join
+    $display("case learn commands: done");
+  endtask
+
+  // Learns taken as an aging visit ends, a visit every 32 cycles
+  task automatic case_learn_aging();
+    reg_write(ADDR_AGE_PERIOD, 1);
+    learn_stations(32100, 80, "learns with aging");
+    $display("case learn aging: done");
+  endtask
+
+  // Inserts and lookups of new keys, alternating, each after a random pause
+  // so that the aging visits fall at every point of the command. The status
+  // checks are in fdb_command.
+  task automatic case_fdb_status();
+    logic [31:0] status;
+    logic [31:0] entry;
+    for (int n = 0; n < 80; n++) begin
+      repeat ($urandom_range(31)) @(posedge core_clk);
+      fdb_insert(1, station(32200 + n), n % NUM_PORTS, 0);
+      repeat ($urandom_range(31)) @(posedge core_clk);
+      fdb_command(CMD_LOOKUP, 1, station(32200 + n), 0, 0, 0, status, entry);
+      if (status[3:2] != 2'b01 || entry[3:0] != 4'(n % NUM_PORTS)) begin
+        $fatal(1, "FDB status: lookup %0d status %h entry %h, expected found on port %0d", n,
+               status, entry, n % NUM_PORTS);
+      end
+    end
+    reg_write(ADDR_AGE_PERIOD, 0);
+    $display("case fdb status: done");
+  endtask
+
   task automatic case_saturate();
     logic [31:0] overflow;
     reg_write(ADDR_LEARN_OVERFLOW, 0);
@@ -1732,6 +1886,7 @@ module tb_fwd #(
     bit          found;
     bit          full;
     int          handle_out;
+    int          index;
     reg_write(ADDR_SID_MAC_LO, key[31:0]);
     reg_write(ADDR_SID_MAC_HI, {4'h0, key[59:48], key[47:32]});
     reg_write(ADDR_SID_HANDLE, handle);
@@ -1742,7 +1897,7 @@ module tb_fwd #(
         break;
       end
     end
-    model_sid_command(cmd, key, handle, found, full, handle_out);
+    model_sid_command(cmd, key, handle, found, full, handle_out, index);
     if (status[3:0] !== {full, found, 2'b10}) begin
       $fatal(1, "%s: stream command %0d on %h status %b, expected found %0d full %0d",
              what, cmd, key, status[3:0], found, full);
@@ -1751,6 +1906,13 @@ module tb_fwd #(
       reg_read(ADDR_SID_HANDLE, rdata);
       if (rdata != 32'(handle_out)) begin
         $fatal(1, "%s: lookup of %h gives handle %0d, expected %0d", what, key, rdata, handle_out);
+      end
+    end
+    if (index >= 0) begin
+      reg_read(ADDR_SID_INDEX, rdata);
+      if (rdata != 32'(index)) begin
+        $fatal(1, "%s: stream command %0d on %h gives SID_INDEX %h, expected %h", what, cmd, key,
+               rdata, index);
       end
     end
   endtask
@@ -1865,6 +2027,10 @@ module tb_fwd #(
         end
       end
     end
+    // lookups of the first two stash entries and of a way entry
+    sid_command(3, keys[8], 0, "stream full stash lookup");
+    sid_command(3, keys[9], 0, "stream full stash lookup");
+    sid_command(3, keys[2], 0, "stream full way lookup");
     expect_reg(ADDR_SID_REFUSED, 1, "stream full: refused counter");
     sid_command(1, keys[16], 16, "stream full second refusal");
     expect_reg(ADDR_SID_REFUSED, 2, "stream full: refused counter");
@@ -1991,13 +2157,17 @@ module tb_fwd #(
 
     case_init();
     reg_write(ADDR_AGE_PERIOD, 0);
-    if (LEARN_RATE_ONLY) begin
+    if (FDB_ONLY) begin
       case_learn_rate();
+      case_learn_commands();
+      case_learn_aging();
+      case_fdb_status();
       $display("PASS");
       $finish;
     end
     case_basic();
     case_vlan();
+    case_command_values();
     case_learning();
     case_traps();
     case_cpu();
