@@ -892,8 +892,11 @@ Offset Name              Access Reset      Description
                                            Wraps.
 ====== ================= ====== ========== ==============================================================
 
-``MAX_FRAME`` must lie between 64 and 9,216. A ``TX_THRESHOLD`` above 16, the
-depth of a transmit FIFO, acts as 16. A clear ``RX_ENABLE`` refuses new
+``MAX_FRAME`` must lie between 64 and 9,216. A ``TX_THRESHOLD`` above 12
+acts as 12. The reader may leave three words of a 16-word transmit FIFO free
+(Buffer Manager, section 5), so the head of a frame longer than the FIFO is
+only sure to reach 13 words, and the saturation level keeps one word below
+that. A clear ``RX_ENABLE`` refuses new
 frames at their SFD and lets a frame in progress finish. A clear
 ``TX_ENABLE`` starts no new frame, lets a frame in progress finish, and leaves
 queued frames in their FIFOs.
@@ -1002,6 +1005,8 @@ maximum length of 1,518 bytes, and a stalled core. Refused frames are
 counted against the overflow pulses, and cut frames must end with
 ``RX_OVERFLOW``. On transmit it checks preamble, SFD, data, FCS, start lanes
 and gaps, the average gap of 12 bytes under full load, the start threshold
+(also at 14, 15, 16, 17 and 31 with the writer leaving three words of each
+FIFO free, for single frames of 1,000 bytes and for mixed sizes at full load)
 and the transmit timestamps, each matched to the start word that it left the
 FIFO with. A stamp for a frame whose start word never left a FIFO fails the
 test, and so does any change of a stamp toggle other than for such a start

@@ -38,6 +38,10 @@ module tb_mac;
   localparam longint      TX_STAMP_MIN_PS   = 8_352;
   localparam longint      TX_STAMP_MAX_PS   = 10_582;
   localparam logic [31:0] CRC_POLY      = 32'hEDB8_8320;
+  // Port MAC section 4: a TX_THRESHOLD above 12 acts as 12.
+  localparam int          TX_THRESHOLD_MAX = 12;
+  localparam int          TX_RESERVE_MAX   = 3;
+  localparam int          THRESHOLD_PROBES [5] = '{14, 15, 16, 17, 31};
 
   localparam logic [REG_AW-1:0] ADDR_CONTROL       = 'h00;
   localparam logic [REG_AW-1:0] ADDR_MAX_FRAME     = 'h04;
@@ -494,6 +498,7 @@ module tb_mac;
   tx_word_t    tx_words [2][$];
   int          tx_word_ids [2][$];
   int          tx_write_percent;
+  int          tx_reserve;
 
   task automatic tx_queue(int channel, int length, bit ts_request);
     tx_expect_t expect_entry;
@@ -529,8 +534,9 @@ module tb_mac;
 
   // The free count may not yet include the write of the previous cycle, so
   // that write is counted here as the buffer manager counts words in flight.
+  // tx_reserve words are left free, as the reader may leave up to three.
   function automatic bit tx_room(int channel);
-    return int'(mac_bm_tx_free[channel]) > int'(edit_mac_valid[channel]);
+    return int'(mac_bm_tx_free[channel]) > int'(edit_mac_valid[channel]) + tx_reserve;
   endfunction
 
   // Words presented so far of each frame, by channel and start tag. The MAC
@@ -1064,13 +1070,13 @@ module tb_mac;
     end
   endtask
 
-  task automatic wait_tx_drained();
+  task automatic wait_tx_drained(int limit = 400_000);
     int guard;
     guard = 0;
     while (tx_order[0].size() + tx_order[1].size() > 0) begin
       @(posedge core_clk);
       guard++;
-      if (guard > 400_000) begin
+      if (guard > limit) begin
         fail($sformatf("%0d and %0d transmit frames never left", tx_order[0].size(),
                        tx_order[1].size()));
       end
@@ -1137,6 +1143,7 @@ module tb_mac;
     rx_sfd_pending       = -1;
     tx_write_percent     = 80;
     tx_start_threshold   = 4;
+    tx_reserve           = 0;
     rx_max_len           = MAX_FRAME_BYTES;
     rx_delay_min         = 64'd1 << 40;
     rx_delay_max         = -(64'd1 << 40);
@@ -1316,6 +1323,34 @@ module tb_mac;
     reg_write(ADDR_CONTROL, 32'h3);
     tx_write_percent = 80;
     $display("case tx_threshold: done");
+
+    // -------------------------------------------------------------------------
+    // Threshold saturation
+    // -------------------------------------------------------------------------
+    // The writer leaves three words free, as the reader may, so a frame longer
+    // than its FIFO reaches 13 words there before it starts. Every threshold
+    // must still start it, alone and among mixed sizes at full load.
+    tx_reserve       = TX_RESERVE_MAX;
+    tx_write_percent = 100;
+    foreach (THRESHOLD_PROBES[i]) begin
+      reg_write(ADDR_CONTROL, 32'h1);
+      reg_write(ADDR_TX_THRESHOLD, THRESHOLD_PROBES[i]);
+      reg_write(ADDR_CONTROL, 32'h3);
+      tx_start_threshold = (THRESHOLD_PROBES[i] > TX_THRESHOLD_MAX) ? TX_THRESHOLD_MAX :
+                                                                      THRESHOLD_PROBES[i];
+      tx_queue(0, 1000, 1'b0);
+      tx_queue(1, 1000, 1'b0);
+      wait_tx_drained(20_000);
+      tx_random(12, 2000);
+      wait_tx_drained(100_000);
+    end
+    tx_reserve         = 0;
+    tx_start_threshold = 4;
+    reg_write(ADDR_CONTROL, 32'h1);
+    reg_write(ADDR_TX_THRESHOLD, 32'd4);
+    reg_write(ADDR_CONTROL, 32'h3);
+    tx_write_percent = 80;
+    $display("case tx_threshold_saturation: done");
 
     // -------------------------------------------------------------------------
     // Transmit underrun
