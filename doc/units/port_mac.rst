@@ -463,7 +463,10 @@ same way.
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 Preemption is active while ``PREEMPT_ENABLE`` is set and the verify status
-is SUCCEEDED or DISABLED (section 3.5.7). The MAC shows this level to the
+is SUCCEEDED or DISABLED (section 3.5.7). The port domain holds this level in
+a flop of its own, which changes with the status or one XGMII cycle after
+``PREEMPT_ENABLE`` changes, and both the transmit sequencer and the crossing
+to the scheduler take it from that flop. The MAC shows the level to the
 scheduler as ``mac_sch_preempt_active``.
 
 While preemption is active, every preemptable frame is started with SMD-S

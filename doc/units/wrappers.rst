@@ -184,7 +184,9 @@ models and the 32-bit lanes of 4 and 16 words use flops.
 receiving clock, and resets them to ``RESET_VALUE``. A change that meets the
 first stage appears at the output after ``STAGES`` edges, or one edge later
 when the first stage goes metastable. Each bit crosses on its own, so a bus
-may only cross if it is Gray coded or held stable while it crosses.
+may only cross if it is Gray coded or held stable while it crosses. Every
+input is driven straight from a flop of the sending clock, because the first
+stage can capture a glitch of any logic placed in front of it.
 
 ``arn_reset_sync`` asserts its output asynchronously with its input and
 releases it on the ``STAGES``-th rising edge after the input is released.

@@ -90,6 +90,7 @@ module arn_mm_tx_verify
   logic       verify_pending_q;
   logic [3:0] verify_limit;
   logic       disable_seen_q;
+  logic       active_q;
 
   assign verify_limit = (cfg_verify_limit == '0) ? 4'd1 : cfg_verify_limit;
 
@@ -100,6 +101,7 @@ module arn_mm_tx_verify
       verify_pending_q <= 1'b0;
       timer_run_q      <= 1'b0;
       disable_seen_q   <= 1'b0;
+      active_q         <= 1'b0;
     end else begin
       disable_seen_q <= cfg_disable_verify;
       if (cfg_disable_verify || !cfg_preempt_enable || disable_seen_q) begin
@@ -107,6 +109,7 @@ module arn_mm_tx_verify
         count_q          <= '0;
         verify_pending_q <= 1'b0;
         timer_run_q      <= 1'b0;
+        active_q         <= cfg_disable_verify && cfg_preempt_enable;
       end else begin
         unique case (status_q)
           STATUS_INITIAL: begin
@@ -123,6 +126,7 @@ module arn_mm_tx_verify
             end else if (timer_run_q && rx_tx_respond_seen) begin
               status_q    <= STATUS_SUCCEEDED;
               timer_run_q <= 1'b0;
+              active_q    <= 1'b1;
             end else if (timer_expired) begin
               timer_run_q <= 1'b0;
               if (count_q < verify_limit) begin
@@ -159,8 +163,10 @@ module arn_mm_tx_verify
 
   assign verify_tx_verify_pending  = verify_pending_q;
   assign verify_tx_respond_pending = respond_pending_q;
-  assign verify_tx_preempt_active  = cfg_preempt_enable &&
-                                     ((status_q == STATUS_SUCCEEDED) || (status_q == STATUS_DISABLED));
+  // Preemption is active in SUCCEEDED and DISABLED. It is kept in its own
+  // flop, set and cleared with the status, because it also crosses into the
+  // core and a decode of several status bits could glitch there.
+  assign verify_tx_preempt_active  = active_q;
   assign verify_status             = status_q;
 
 endmodule
