@@ -225,9 +225,14 @@ Port p      The MAC of port p clears. Both sides of its FIFOs and timestamp
             core reads and discards the rest of it. Frames queued for port p
             stay queued and are sent after the reset.
 Core        Every core register, table and counter returns to its reset
-            value and every queued frame is lost. A frame that a port was
-            sending ends with an error character. Frames arriving during the
-            core reset and the initialisation sweep are dropped.
+            value, every port MAC uses the reset values of its registers
+            again, and every queued frame is lost. A frame that a port was
+            sending ends with an error character. A frame that a port was
+            receiving is lost. Every frame whose start arrives after that
+            and before the end of the initialisation sweep is dropped whole
+            and counted in the port's ``RX_PORT_DROPS`` (Port MAC, section
+            4). A frame whose start arrives more than 40 ns after the end of
+            the sweep is received.
 =========== ==================================================================
 
 A port reset keeps the frames in the port's queues, but a frame already

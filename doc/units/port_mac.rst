@@ -875,7 +875,8 @@ Offset Name              Access Reset      Description
                                            FIFO in the joint reset, bit 2 preemptable transmit FIFO in
                                            the joint reset.
 0x10   RX_PORT_DROPS     RO     0x00000000 Bits 15:0, frames dropped at their SFD or SMD-S because
-                                           receive was disabled or the FIFO was in the joint reset.
+                                           receive was disabled, the FIFO was in the joint reset or
+                                           the core's initialisation sweep had not ended (section 5).
                                            Wraps.
 0x14   TX_STAMP_LOST     RO     0x00000000 Bits 15:0, transmit timestamps lost to a full queue. Wraps.
 0x18   MM_CONTROL        RW     0x00000000 Bit 0 PREEMPT_ENABLE, bit 1 DISABLE_VERIFY, bits 3:2
@@ -913,6 +914,10 @@ writing the length and setting ``RX_ENABLE`` again, and ``TX_THRESHOLD`` the
 same way with ``TX_ENABLE``. A value written while its enable is set takes
 effect at the next such sequence. Because the enables cross with two more
 stages than the values, the three writes may follow each other directly.
+The port copies of every register value, the enables included, are reset by
+the port reset and by the joint reset of the transmit FIFOs that a core reset
+causes (section 5). They then start from the reset values and take the
+core's values as after a port reset.
 
 ``RX_PORT_DROPS`` and ``TX_UNDERRUNS`` count in the port domain and are reset
 only by the port reset. They cross into the core as Gray codes through
@@ -934,7 +939,11 @@ of IEEE 802.3. Preemption is off after reset.
 ========
 
 The port domain is reset by ``xgmii_rst_n`` through ``arn_reset_sync``. The
-core side uses ``core_rst_n`` as given. Each of the four FIFOs resets both its
+core side uses ``core_rst_n`` as given. ``init_done`` is high once the core's
+initialisation sweep after a core reset is done. The MAC registers it in the
+core domain and passes it to the port domain through a two-stage
+``arn_sync``, and receive refuses frames at their start while the port domain
+sees it low. Each of the four FIFOs resets both its
 sides together through its own handshake. The toggles, counters and queues
 that must stay in step with a FIFO (receive start and refused toggles with
 the timestamp FIFO, transmit stamp toggle with the tag FIFO and the
@@ -955,10 +964,13 @@ Port reset   The port logic clears and the transmit output goes to idle at once,
              ``mac_bm_tx_free`` reads the full depth. After the reset the channel discards words
              up to the next start word, so no frame tail is sent. Frames still queued in the core
              are sent after the reset.
-Core reset   Registers and all core state return to reset values. The FIFOs reset as above. A
-             transmit frame in progress is ended with an error character (0xFE) and a terminate
-             in the next lanes, then idle. Receive frames whose SFD or SMD-S arrives while the
-             receive FIFOs are in the joint reset are dropped and counted in ``RX_PORT_DROPS``.
+Core reset   Registers and all core state return to reset values. The FIFOs reset as above, and
+             the joint reset of the transmit FIFOs resets the port copies of the registers, so
+             the port uses the reset values after it. A transmit frame in progress is ended
+             with an error character (0xFE) and a terminate in the next lanes, then idle. A
+             receive frame in progress when the receive FIFOs enter the joint reset is lost
+             with the FIFO contents. Every frame whose SFD or SMD-S arrives from then until the
+             port sees ``init_done`` high is dropped whole and counted in ``RX_PORT_DROPS``.
 ============ =====================================================================================
 
 A reset in the middle of a preempted frame ends it on the transmit side in
@@ -1015,7 +1027,12 @@ FIFO with. A stamp for a frame whose start word never left a FIFO fails the
 test, and so does any change of a stamp toggle other than for such a start
 word or while the core side is held in the joint reset. Port and core resets in mid-frame in both directions are checked for
 phantom, replayed or truncated frames, and receive timestamps are checked
-against the SFD time of their own frame. The core runs at 450 MHz, and XGMII
+against the SFD time of their own frame. After a core reset alone the MAC
+must use the reset values of ``MAX_FRAME`` and ``TX_THRESHOLD`` again. With
+frames arriving across a core reset and a sweep of 4,000 core cycles, no
+frame that started before the end of the sweep may reach the core, every
+frame that starts more than 40 ns after it must, and ``RX_PORT_DROPS`` must
+count the frames refused in between. The core runs at 450 MHz, and XGMII
 at 156.25 MHz and 100 ppm fast. The testbench drives the port times with the
 time of the previous core edge in picoseconds, which gives the latencies of
 sections 2.5 and 3.4 and checks every stamp against them.

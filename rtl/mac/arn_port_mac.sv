@@ -11,6 +11,7 @@ module arn_port_mac
   input  logic                 xgmii_rst_n,
   input  logic                 core_clk,
   input  logic                 core_rst_n,
+  input  logic                 init_done,
 
   input  logic [63:0]          xgmii_rxd,
   input  logic [ 7:0]          xgmii_rxc,
@@ -158,11 +159,34 @@ module arn_port_mac
     .mm_rx_frag_gray             (mm_rx_frag_gray)
   );
 
+  // The port copies of the configuration are reset by the port reset and by
+  // the joint reset of the transmit FIFOs, which every core reset causes.
+  // Receive refuses frames at their start until the port sees the core's
+  // initialisation sweep done, so no frame waits in a FIFO through it.
+  logic cfg_rst_n;
+  logic core_init_done_q;
+  logic cfg_init_done;
+  logic cfg_rx_start_enable;
+
+  arn_reset_sync u_cfg_reset_sync (
+    .clk       (xgmii_clk),
+    .rst_in_n  (xgmii_rst_sync_n && !(|tx_rd_in_reset)),
+    .rst_out_n (cfg_rst_n)
+  );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_init_done_q <= 1'b0;
+    end else begin
+      core_init_done_q <= init_done;
+    end
+  end
+
   arn_mac_cfg_sync #(
     .THRESHOLD_W (THRESHOLD_W)
   ) u_cfg_sync (
     .xgmii_clk           (xgmii_clk),
-    .port_rst_n          (xgmii_rst_sync_n),
+    .cfg_rst_n           (cfg_rst_n),
     .core_rx_enable      (core_rx_enable),
     .core_tx_enable      (core_tx_enable),
     .core_max_len        (core_max_len),
@@ -172,6 +196,7 @@ module arn_port_mac
     .core_add_frag_size  (core_add_frag_size),
     .core_verify_time    (core_verify_time),
     .core_verify_limit   (core_verify_limit),
+    .core_init_done      (core_init_done_q),
     .cfg_rx_enable       (cfg_rx_enable),
     .cfg_tx_enable       (cfg_tx_enable),
     .cfg_max_len         (cfg_max_len),
@@ -180,8 +205,11 @@ module arn_port_mac
     .cfg_disable_verify  (cfg_disable_verify),
     .cfg_add_frag_size   (cfg_add_frag_size),
     .cfg_verify_time     (cfg_verify_time),
-    .cfg_verify_limit    (cfg_verify_limit)
+    .cfg_verify_limit    (cfg_verify_limit),
+    .cfg_init_done       (cfg_init_done)
   );
+
+  assign cfg_rx_start_enable = cfg_rx_enable && cfg_init_done;
 
   // ---------------------------------------------------------------------------
   // Receive, both channels
@@ -193,7 +221,7 @@ module arn_port_mac
     .core_rst_n                  (core_rst_n),
     .xgmii_rxd                   (xgmii_rxd),
     .xgmii_rxc                   (xgmii_rxc),
-    .cfg_rx_enable               (cfg_rx_enable),
+    .cfg_rx_enable               (cfg_rx_start_enable),
     .cfg_max_len                 (cfg_max_len),
     .mac_fwd_valid               (mac_fwd_valid),
     .mac_fwd_word                (mac_fwd_word),

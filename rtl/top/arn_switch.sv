@@ -196,6 +196,7 @@ module arn_switch
       .xgmii_rst_n            (xgmii_rst_n[p]),
       .core_clk               (core_clk),
       .core_rst_n             (core_rst_sync_n),
+      .init_done              (core_init_done),
       .xgmii_rxd              (xgmii_rxd[p]),
       .xgmii_rxc              (xgmii_rxc[p]),
       .xgmii_txd              (xgmii_txd[p]),

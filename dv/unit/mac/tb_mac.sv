@@ -42,6 +42,13 @@ module tb_mac;
   localparam int          TX_THRESHOLD_MAX = 12;
   localparam int          TX_RESERVE_MAX   = 3;
   localparam int          THRESHOLD_PROBES [5] = '{14, 15, 16, 17, 31};
+  localparam int          TX_DEPTH         = 16;
+  // Interface Specification section 4: a frame whose start arrives more than
+  // 40 ns after the end of the initialisation sweep is received.
+  localparam longint      SWEEP_ACCEPT_PS  = 40_000;
+  localparam int          SWEEP_ACCEPT_CYCLES = 18;
+  // The joint reset reaches the decode within this time of a core reset.
+  localparam longint      RESET_REFUSE_PS  = 100_000;
 
   localparam logic [REG_AW-1:0] ADDR_CONTROL       = 'h00;
   localparam logic [REG_AW-1:0] ADDR_MAX_FRAME     = 'h04;
@@ -87,6 +94,7 @@ module tb_mac;
     .xgmii_rst_n          (xgmii_rst_n),
     .core_clk             (core_clk),
     .core_rst_n           (core_rst_n),
+    .init_done            (init_done),
     .xgmii_rxd            (xgmii_rxd),
     .xgmii_rxc            (xgmii_rxc),
     .xgmii_txd            (xgmii_txd),
@@ -128,6 +136,30 @@ module tb_mac;
     xgmii_edge_ps = xgmii_edge_ps + xgmii_half_ps;
     #(longint'(xgmii_edge_ps) - longint'($time));
     xgmii_clk = !xgmii_clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Initialisation sweep
+  // ---------------------------------------------------------------------------
+  // The core units sweep their tables for sweep_cycles after a core reset.
+  // The forwarder takes no receive word until the sweep is done.
+  logic   init_done;
+  int     sweep_cycles;
+  int     sweep_count;
+  longint sweep_end_ps;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      init_done   <= 1'b0;
+      sweep_count <= 0;
+    end else if (!init_done) begin
+      if (sweep_count >= sweep_cycles) begin
+        init_done    <= 1'b1;
+        sweep_end_ps  = $time;
+      end else begin
+        sweep_count <= sweep_count + 1;
+      end
+    end
   end
 
   // core cycle count, also the time base seen by the MAC
@@ -289,7 +321,9 @@ module tb_mac;
   endtask
 
   // A short queue is padded with idles, which moves the stream position on.
-  int rx_sfd_pending;
+  int     rx_sfd_pending;
+  bit     rx_sfd_logging;
+  longint rx_sfd_log [$];
 
   always @(posedge xgmii_clk) begin
     logic [63:0] data;
@@ -300,6 +334,9 @@ module tb_mac;
     if (rx_sfd_pending >= 0) begin
       if (rx_expect.exists(rx_sfd_pending)) begin
         rx_expect[rx_sfd_pending].sfd_ps = $time;
+      end
+      if (rx_sfd_logging) begin
+        rx_sfd_log.push_back($time);
       end
       rx_sfd_pending = -1;
     end
@@ -356,7 +393,7 @@ module tb_mac;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
-      fwd_mac_ready[0] <= ($urandom_range(99) < rx_ready_percent);
+      fwd_mac_ready[0] <= init_done && ($urandom_range(99) < rx_ready_percent);
     end
     fwd_mac_ready[1] <= 1'($urandom_range(1));
   end
@@ -432,6 +469,13 @@ module tb_mac;
     end
     void'(rx_order.pop_front());
     rx_expect.delete(id);
+
+    // Interface Specification section 4: frames that start before the end of
+    // the initialisation sweep are dropped.
+    if (rx_check_entry.sfd_ps < sweep_end_ps) begin
+      fail($sformatf("frame %0d started %0d ns before the end of the initialisation sweep", id,
+                     (sweep_end_ps - rx_check_entry.sfd_ps) / 1000));
+    end
 
     if (error == RX_OK) begin
       if (rx_check_entry.error != RX_OK) begin
@@ -1144,6 +1188,9 @@ module tb_mac;
     tx_write_percent     = 80;
     tx_start_threshold   = 4;
     tx_reserve           = 0;
+    sweep_cycles         = 20;
+    sweep_end_ps         = 0;
+    rx_sfd_logging       = 1'b0;
     rx_max_len           = MAX_FRAME_BYTES;
     rx_delay_min         = 64'd1 << 40;
     rx_delay_max         = -(64'd1 << 40);
@@ -1498,6 +1545,103 @@ module tb_mac;
       fail("no transmit frame ended with an error character");
     end
     $display("case core_reset: %0d transmit frames ended with an error character", tx_aborted);
+
+    // -------------------------------------------------------------------------
+    // Core reset alone returns the port to the reset values
+    // -------------------------------------------------------------------------
+    // MAX_FRAME and TX_THRESHOLD are changed with their enables, then a core
+    // reset alone runs with no traffic. The reset values must be in use after
+    // it: frames up to 9,216 bytes are good, and an express frame whose FIFO
+    // the writer keeps at 8 words starts at the threshold of 4.
+    reg_write(ADDR_CONTROL, 32'h1);
+    reg_write(ADDR_TX_THRESHOLD, 32'd12);
+    reg_write(ADDR_CONTROL, 32'h3);
+    reg_write(ADDR_CONTROL, 32'h2);
+    reg_write(ADDR_MAX_FRAME, 32'd1518);
+    reg_write(ADDR_CONTROL, 32'h3);
+    wait_core(20);
+    rx_max_len = 1518;
+    rx_send_good(2000, 12);
+    wait_rx_drained();
+    core_reset_pulse(40);
+    wait (init_done);
+    wait_core(SWEEP_ACCEPT_CYCLES);
+    reg_expect(ADDR_CONTROL, 32'h3);
+    reg_expect(ADDR_MAX_FRAME, 32'd9216);
+    reg_expect(ADDR_TX_THRESHOLD, 32'd4);
+    rx_max_len = MAX_FRAME_BYTES;
+    good_before = rx_good;
+    rx_send_good(2000, 12);
+    rx_send_good(4004, 12);
+    rx_send_good(9216, 12);
+    wait_rx_drained();
+    if (rx_good != good_before + 3) begin
+      fail($sformatf("%0d of 3 frames good after the core reset", rx_good - good_before));
+    end
+    tx_start_threshold = 4;
+    tx_reserve         = TX_DEPTH - 8;
+    tx_write_percent   = 100;
+    tx_queue(0, 1000, 1'b0);
+    tx_queue(1, 1000, 1'b0);
+    wait_tx_drained(20_000);
+    tx_reserve       = 0;
+    tx_write_percent = 80;
+    $display("case core_reset_registers: done");
+
+    // -------------------------------------------------------------------------
+    // Core reset with frames arriving through the sweep
+    // -------------------------------------------------------------------------
+    // Frames of 64 to 700 bytes arrive back to back across a core reset and
+    // a sweep of 4,000 cycles. A frame that started before the end of the
+    // sweep must never reach the core (checked in rx_check), later ones must,
+    // and RX_PORT_DROPS must count the frames refused in between.
+    begin
+      longint reset_ps;
+      int     drops_least;
+      int     drops_most;
+      reg_read(ADDR_RX_PORT_DROPS, value);
+      drops_before = int'(value);
+      rx_sfd_log.delete();
+      rx_sfd_logging = 1'b1;
+      sweep_cycles   = 4000;
+      fork
+        begin
+          for (int i = 0; i < 70; i++) begin
+            rx_send_good($urandom_range(700, 64), 12);
+          end
+        end
+        begin
+          wait_core(1500);
+          loss_begin();
+          reset_ps = $time;
+          core_reset_pulse(30);
+          wait (init_done);
+          wait_core(SWEEP_ACCEPT_CYCLES);
+          loss_end();
+        end
+      join
+      wait_rx_drained();
+      rx_sfd_logging = 1'b0;
+      sweep_cycles   = 20;
+      drops_least    = 0;
+      drops_most     = 0;
+      foreach (rx_sfd_log[i]) begin
+        if (rx_sfd_log[i] >= reset_ps + RESET_REFUSE_PS && rx_sfd_log[i] < sweep_end_ps) begin
+          drops_least++;
+        end
+        if (rx_sfd_log[i] >= reset_ps && rx_sfd_log[i] <= sweep_end_ps + SWEEP_ACCEPT_PS) begin
+          drops_most++;
+        end
+      end
+      reg_read(ADDR_RX_PORT_DROPS, value);
+      if (int'(value) - drops_before < drops_least || int'(value) - drops_before > drops_most ||
+          drops_least < 5) begin
+        fail($sformatf("RX_PORT_DROPS rose by %0d over the sweep, expected %0d to %0d",
+                       int'(value) - drops_before, drops_least, drops_most));
+      end
+      $display("case core_reset_sweep: %0d frames dropped, %0d to %0d expected",
+               int'(value) - drops_before, drops_least, drops_most);
+    end
 
     // -------------------------------------------------------------------------
     // Clean traffic after the resets

@@ -65,6 +65,7 @@ module tb_mac_link;
       .xgmii_rst_n            (xgmii_rst_n),
       .core_clk               (core_clk),
       .core_rst_n             (core_rst_n),
+      .init_done              (1'b1),
       .xgmii_rxd              (txd[1-side]),
       .xgmii_rxc              (txc[1-side]),
       .xgmii_txd              (txd[side]),

@@ -82,6 +82,7 @@ module tb_mac_tx;
     .xgmii_rst_n            (xgmii_rst_n),
     .core_clk               (core_clk),
     .core_rst_n             (core_rst_n),
+    .init_done              (1'b1),
     .xgmii_rxd              (xgmii_rxd),
     .xgmii_rxc              (xgmii_rxc),
     .xgmii_txd              (xgmii_txd),
