@@ -195,15 +195,10 @@ module arn_mac_tx
 
   end
 
-  // The reader may leave three words of a FIFO free (Buffer Manager, section
-  // 5), so the head of a long frame is only sure to reach FIFO_DEPTH - 3
-  // words. The threshold saturates one word below that.
+  // A long frame fills its FIFO to FIFO_DEPTH - 3 at least (Buffer Manager, section 5).
   localparam int THRESHOLD_MAX = FIFO_DEPTH - 4;
-
   logic [CW-1:0] threshold;
-
-  assign threshold = (int'(cfg_tx_threshold) > THRESHOLD_MAX) ? CW'(THRESHOLD_MAX) :
-                                                                CW'(cfg_tx_threshold);
+  assign threshold = (int'(cfg_tx_threshold) > THRESHOLD_MAX) ? CW'(THRESHOLD_MAX) : CW'(cfg_tx_threshold);
 
   // express channel, read straight from its FIFO
   assign express_complete = frames_written[0] != lasts_read_q[0];
