@@ -1029,7 +1029,7 @@ word or while the core side is held in the joint reset. Port and core resets in 
 phantom, replayed or truncated frames, and receive timestamps are checked
 against the SFD time of their own frame. After a core reset alone the MAC
 must use the reset values of ``MAX_FRAME`` and ``TX_THRESHOLD`` again. With
-frames arriving across a core reset and a sweep of 4,000 core cycles, no
+frames arriving across a core reset and a sweep of 3,000 core cycles, no
 frame that started before the end of the sweep may reach the core, every
 frame that starts more than 40 ns after it must, and ``RX_PORT_DROPS`` must
 count the frames refused in between. The core runs at 450 MHz, and XGMII

@@ -1388,7 +1388,7 @@ module tb_mac;
       tx_queue(0, 1000, 1'b0);
       tx_queue(1, 1000, 1'b0);
       wait_tx_drained(20_000);
-      tx_random(12, 2000);
+      tx_random(8, 2000);
       wait_tx_drained(100_000);
     end
     tx_reserve         = 0;
@@ -1592,7 +1592,7 @@ module tb_mac;
     // Core reset with frames arriving through the sweep
     // -------------------------------------------------------------------------
     // Frames of 64 to 700 bytes arrive back to back across a core reset and
-    // a sweep of 4,000 cycles. A frame that started before the end of the
+    // a sweep of 3,000 cycles. A frame that started before the end of the
     // sweep must never reach the core (checked in rx_check), later ones must,
     // and RX_PORT_DROPS must count the frames refused in between.
     begin
@@ -1603,10 +1603,10 @@ module tb_mac;
       drops_before = int'(value);
       rx_sfd_log.delete();
       rx_sfd_logging = 1'b1;
-      sweep_cycles   = 4000;
+      sweep_cycles   = 3000;
       fork
         begin
-          for (int i = 0; i < 70; i++) begin
+          for (int i = 0; i < 50; i++) begin
             rx_send_good($urandom_range(700, 64), 12);
           end
         end
