@@ -45,6 +45,12 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_PCH_EXTSUM := 1
 
+# The cache hashes the locale variables. Python sets LC_CTYPE for the
+# programs it starts when it finds the C locale, so a mutant row, which
+# scripts/mutants.py starts, would compile in another locale than its unit's
+# build and miss every entry of it.
+export PYTHONCOERCECLOCALE := 0
+
 # Top-level models are compiled at -O1. Verilator's default of -Os costs far
 # more than -O1 on the large files of a top-level model and runs no faster:
 # the default model's largest file (2.4 MB of C++) took 265 CPU seconds at
