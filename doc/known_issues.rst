@@ -257,32 +257,29 @@ below.
   the reader and the gate engine. The final revision took 39.0 minutes and
   13,175 CPU seconds on six cores (``taskset -c 2-7 .ci/run``), so two
   cores need at least 110 minutes for it. No run on all eight cores and no
-  two-core run of the final revision were made. The largest items are the
-  67 mutant rows (4,346 CPU seconds), the default tests (2,745), the unit
-  builds (1,608), the three model builds (1,677) and the proofs (996). The
-  generated C++ of a top-level model is about 104 MB, and a profile of the
+  two-core run of the final revision were made. In both runs the first
+  mutant rows of each unit missed the cache entries of their unit's build
+  and rebuilt the unit (bm rows M14 to M18 took 120 to 211 CPU seconds).
+  The same misses follow by hand when ``LANG`` is unset, because Python
+  then sets ``LC_CTYPE`` for the rows and the cache hashes it. The Makefile
+  stops Python from doing so, and no CI run has been made with it. The
+  largest items are the 67 mutant rows (4,346 CPU seconds), the default
+  tests (2,745), the unit builds (1,608), the three model builds (1,677)
+  and the proofs (996). The generated C++ of a top-level model is about 104 MB, and a profile of the
   default model spreads its run time over every design file, so no file is
   cold enough to compile at ``-O0`` (at ``-O0`` the design runs about seven
   times slower).
-* The first mutant rows of a unit miss the compiler cache and rebuild most
-  of the unit. In the six-core run the bm rows that started together after
-  the unit's build (M14 to M18) took 120 to 211 CPU seconds and the later
-  ones 26 to 48. In the two-core run, before the header checksums, only the
-  first bm row missed (M14, 228 CPU seconds, then M16 to M19 at 28 to 31).
-  The cause is not located. GCC writes a different precompiled header on
-  every compile, and the cache hashed that header into every object, so
-  each header now carries a checksum of its preprocessed text and flags,
-  which the cache hashes in its place. Run by hand as in CI, with an empty
-  cache and ``make unit-build-bm`` first, ``make mutant-M14`` then took 33
-  CPU seconds and M16 29, but in the CI runs the rows that start first
-  still miss the entries that their unit's build wrote. A row that adds or
-  removes a variable of the model changes the model's header and rebuilds
-  its whole unit whatever the cache holds, as ``make mutant-M22`` does (99
-  CPU seconds), because its index past the end of ``raised`` adds a
-  random-value variable to each credit instance. Six rows change the header
-  (M01, M04, M20, M22, M26 and M62), found by comparing each row's
-  Verilator output with that of its unit, and M08 changes a package that
-  every file includes.
+* A row that adds or removes a variable of the model changes the model's
+  header and rebuilds its whole unit whatever the cache holds, as ``make
+  mutant-M22`` does (99 CPU seconds), because its index past the end of
+  ``raised`` adds a random-value variable to each credit instance. Six rows
+  change the header (M01, M04, M20, M22, M26 and M62), found by comparing
+  each row's Verilator output with that of its unit, and M08 changes a
+  package that every file includes. The other rows recompile only the files
+  that their line changes. Four ``bm`` rows started together right after
+  ``make unit-build-bm`` (``make -j4 mutant-M14 mutant-M16 mutant-M17
+  mutant-M18``, empty cache, ``LANG`` unset) took 12.0 to 12.9 CPU
+  seconds each.
 * The ``mac`` rows that the testbench kills stop early, because its case
   ``every_length``, which sends every receive length from 64 to 9,216 bytes
   and takes about 139 of the 146 CPU seconds of ``make unit-mac``, now runs

@@ -162,8 +162,9 @@ compile their design code at `-O1` (`bm`, `sched`, `mac`, `mac_tx`) or `-O0`
 and their test sequences at `-O0`. The C++ compiles go through ccache with its cache
 in `build/ccache`, and a mutant row runs after its unit's own build on a copy
 of the RTL and the unit's testbench, so that it need recompile only the
-files that its line changes. The first rows of a unit still miss the cache
-(Arnhem-TSN Known Issues, section 3). Every check writes its wall and CPU seconds to
+files that its line changes. The cache hashes the locale variables, so the
+Makefile keeps Python from setting `LC_CTYPE` for the rows that
+`scripts/mutants.py` starts. Every check writes its wall and CPU seconds to
 `build/logs/times.tsv`, and `make summary` adds them up.
 
 `.ci/run` on a clean clone with an empty home, restricted to six of the
@@ -177,7 +178,9 @@ precompiled headers, the new case order of the MAC unit test, the reader's
 tie fix and the scheduler's gate engine change, took 118.8 minutes (7,130
 s) with 13,679 CPU seconds, with 202 passed, none failed and 11 known. That
 is inside the 120-minute limit by about one minute and well over the
-90-minute aim. The checks of the six-core run took the CPU seconds below.
+90-minute aim. In both runs the first mutant rows of each unit missed the
+cache entries of their unit's build (Arnhem-TSN Known Issues, section 3).
+The checks of the six-core run took the CPU seconds below.
 
 | Checks (`.ci/run`, six cores) | Count | CPU seconds |
 |---|---|---|
