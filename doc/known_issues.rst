@@ -144,11 +144,12 @@ The following features of the requirements are not built in this release.
 The targets and figures that are missed or not yet measured are listed
 below.
 
-* The port MAC aims at 60,000 cells and has 70,409 in ``make synth`` (61,846
-  with the single-pass mapping, ``syn/synth.sh -b default arn_port_mac``
-  with ``ARN_ABC_SPEED_LIMIT=0``), with the words of its four clock-crossing
+* The port MAC aims at 60,000 cells and has 70,096 with the flow's speed
+  script (``syn/synth.sh -b default arn_port_mac``; 61,846 with the
+  single-pass mapping and ``ARN_ABC_SPEED_LIMIT=0``, on the RTL before its
+  configuration reset and sweep flag), with the words of its four clock-crossing
   FIFOs in 24 register file macros (138,556 before).
-  The rest is the logic of the 256-bit data path and 9,978 flops, among
+  The rest is the logic of the 256-bit data path and 9,985 flops, among
   them the two receive timestamp FIFOs (1,560 bits each) and the
   preemptable transmit queue (nine words of 273 bits) (Arnhem-TSN Synthesis
   and Timing, section 3.5). Closing the gap needs a narrower or shared data
@@ -169,7 +170,7 @@ below.
   as its command (``syn/synth.sh -b small``) in one run of 92 minutes, not
   through make.
 * The bounds on the paths between ``core_clk`` and ``xgmii_clk`` were timed
-  on the default port MAC alone, where all 333 crossing endpoints meet them
+  on the default port MAC alone, where all 334 crossing endpoints meet them
   with at least 1,512 ps of slack (``syn/synth.sh -b default arn_port_mac``,
   Arnhem-TSN Synthesis and Timing, section 3.7). The port MAC of the small
   and large builds was not timed with them, and the port MAC has no layout,

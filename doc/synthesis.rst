@@ -167,7 +167,7 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
-``arn_port_mac``          70,409    9,365  9,978    4 735      474       2049      1512       speed
+``arn_port_mac``          70,096    9,337  9,985    4 735      468       2049      1512       speed
 ``arn_queue_manager``     76,861   10,366 13,090    4 1222     328       -         -          speed
 ``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
 ``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
@@ -177,7 +177,7 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII r
 
 The egress scheduler figures come from the scheduler RTL of this revision,
 before the changes to its gate engine that section 3.4 describes. The port
-MAC row comes from the port MAC RTL of revision 9b861f4, timed with the
+MAC row comes from the port MAC RTL of this revision, timed with the
 crossing bounds of section 2, so its XGMII columns are crossing paths
 (section 3.7). The forwarding unit (95,183 cells before mapping) now takes
 the single-pass script (section 4.1). Its synthesis took 35 minutes and its
@@ -372,11 +372,12 @@ port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``     
 3.7 Port MAC clock crossings
 ----------------------------
 
-The default port MAC has 79 crossing endpoints from ``core_clk`` to
+The default port MAC has 80 crossing endpoints from ``core_clk`` to
 ``xgmii_clk`` and 254 from ``xgmii_clk`` to ``core_clk``, all under the max
 delay of section 2, and every one meets it (``syn/synth.sh -b default
-arn_port_mac``, ``crossings.txt``). They are grouped in the following table,
-with the worst slack of each group in ps against the 2,222 ps bound.
+arn_port_mac``, ``crossings.txt``, 70,096 cells). They are grouped in the
+following table, with the worst slack of each group in ps against the
+2,222 ps bound.
 
 ================================================================= ========== ==== =====
 Crossing                                                          Into       Ends Slack
@@ -388,11 +389,13 @@ Configuration values to ``u_cfg_sync.u_value_sync``               XGMII        3
 Configuration enables to ``u_cfg_sync.u_enable_sync``             XGMII         4  2065
 Transmit frame counts to ``u_frames_sync``                        XGMII        12  2066
 Progress acknowledge of ``arn_mm_tx_report``                      XGMII         1  2079
-Verify status to ``u_active_sync`` and ``u_regs.u_status_sync``   core          4  1953
-Gray pointers of the four FIFOs                                   core         20  2032
+Sweep done to ``u_cfg_sync.u_init_done_sync``                     XGMII         1  2093
+Gray pointers of the four FIFOs                                   core         20  2012
+Verify status to ``u_regs.u_status_sync``                         core          3  2023
 Progress snapshot of ``arn_mm_tx_report`` to ``mac_sch_*``        core         21  2034
-Joint reset handshake bits of the transmit and receive FIFOs      core          6  2057
-Gray event counters to the register synchronizers                 core        192  2066
+Joint reset handshake bits of the transmit and receive FIFOs      core          6  2034
+Preemption active to ``u_active_sync``                            core          1  2052
+Gray event counters to the register synchronizers                 core        192  2073
 Progress request toggle of ``arn_mm_tx_report``                   core          1  2068
 Timestamp and drop toggles                                        core         10  2078
 ================================================================= ========== ==== =====
