@@ -227,7 +227,8 @@ Port p      The MAC of port p clears. Both sides of its FIFOs and timestamp
             FIFOs are reset together. A frame that port p was receiving is
             dropped. A frame that it was sending is cut on the wire, and the
             core reads and discards the rest of it. Frames queued for port p
-            stay queued and are sent after the reset.
+            stay queued and are sent after the reset. The MAC then uses the
+            values held in its core registers.
 Core        Every core register, table and counter returns to its reset
             value, every port MAC uses the reset values of its registers
             again, and every queued frame is lost. A frame that a port was
@@ -236,7 +237,8 @@ Core        Every core register, table and counter returns to its reset
             and before the end of the initialisation sweep is dropped whole
             and counted in the port's ``RX_PORT_DROPS`` (Port MAC, section
             4). A frame whose start arrives more than 40 ns after the end of
-            the sweep is received.
+            the sweep is received. ``RX_PORT_DROPS`` and ``TX_UNDERRUNS``
+            count in the port domain and keep their values.
 =========== ==================================================================
 
 A port reset keeps the frames in the port's queues, but a frame already

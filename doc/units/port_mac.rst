@@ -916,8 +916,10 @@ effect at the next such sequence. Because the enables cross with two more
 stages than the values, the three writes may follow each other directly.
 The port copies of every register value, the enables included, are reset by
 the port reset and by the joint reset of the transmit FIFOs that a core reset
-causes (section 5). They then start from the reset values and take the
-core's values as after a port reset.
+causes (section 5). The enable copies then start clear, so each value copy
+takes the core's value, which crosses two stages ahead of its enable, before
+its enable copy rises. After a port reset the port therefore uses the values
+held in the core registers, and after a core reset their reset values.
 
 ``RX_PORT_DROPS`` and ``TX_UNDERRUNS`` count in the port domain and are reset
 only by the port reset. They cross into the core as Gray codes through
