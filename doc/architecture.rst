@@ -119,8 +119,9 @@ buffer manager releases its cells.
 ----------------------------------
 
 The buffer manager admits or refuses each destination copy and passes every
-frame with at least one admitted copy to the queue manager on
-``bm_qm_frame_valid`` (a pulse), with ``admit_mask`` filled in. It refuses a
+frame with at least one admitted copy to the queue manager through FRER
+(``bm_frer_frame_valid``, then ``frer_qm_frame_valid``, each a pulse), with
+``admit_mask`` filled in. It refuses a
 copy to destination ``d`` of class ``c`` while ``qm_bm_copy_room[d][c]`` is
 low. The queue manager raises that flag only while the frame FIFO that takes
 such a copy has at least four free entries, which covers every frame in the

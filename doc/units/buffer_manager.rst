@@ -232,8 +232,8 @@ until the reader frees them or the frame goes to the release engine.
 3.5 Results
 -----------
 
-A frame with at least one admitted copy is passed on ``bm_qm_frame_valid`` with
-``admit_mask`` filled in. A frame with no admitted copy, including every
+A frame with at least one admitted copy is passed on ``bm_frer_frame_valid``,
+and through FRER to the queue manager, with ``admit_mask`` filled in. A frame with no admitted copy, including every
 dropped frame, goes to the release engine. Copies refused at admission are
 reported on ``bm_mgmt_drop_stat`` in the same cycle as the frame, with the
 refused destinations in ``drop_mask``. A frame with two or more admitted copies

@@ -55,9 +55,11 @@ takes room from the priority FIFO.
 
 A write to PRIORITY_MASK or to a port's PMAC_MASK can move a queue to the other
 FIFO. The queue manager registers the new choice and for the next three cycles
-raises the room of every copy only while both FIFOs have room. Copies then go
-to their new FIFO. A frame therefore finds an entry in the FIFO for which each
-of its copies was admitted, whenever the write is made.
+raises the room of every copy only while both FIFOs have room. Frames that
+arrive while this window runs are still written by the old choice, and the
+new choice applies from the cycle after it, when every arriving frame was
+admitted in the window or later. A frame therefore finds an entry in the FIFO
+for which each of its copies was admitted, whenever the write is made.
 
 Expansion takes the priority FIFO whenever it holds a frame, at copy
 granularity. A priority copy that arrives while a bulk broadcast frame is half
