@@ -496,6 +496,27 @@ mm_frag_count       One 9,216-byte preemptable frame to port 0 with twelve      
                     64-byte express frames placed 500 ns apart in its egress
                     time. At least four continuations of the one frame,
                     ``MM_FRAG_TX`` against the monitor, every frame intact.
+fdb_learn_race      Forty 64-byte broadcasts from new stations in VLAN 1, one    Learn in the cycle a management command ends.
+                    every 250 ns over the eight ports, first while software      Learn beside aging visits to buckets without
+                    issues FDB lookups of an unrelated key back to back, then    dynamic entries.
+                    with ``AGE_PERIOD`` 1 and no register traffic. Every station
+                    is looked up within 6 us of the last frame and must be on
+                    its port, unless ``LEARN_OVERFLOW`` and ``LEARN_FULL`` count
+                    the miss, and ``LEARN_OVERFLOW`` must stay 0. A unicast to
+                    each station then goes to its port alone, against the model.
+table_windows       With ``AGE_PERIOD`` 1, 160 FDB inserts and lookups, then 40  Status read in the cycle after a command write.
+                    commands each of the VLAN, stream identification, stream     Lookup hit in the stash. Every command register
+                    filter, stream gate, gate list pool and meter windows. Every given a value outside its range.
+                    status read that follows a command write at once shows BUSY
+                    or DONE alone, and at DONE the result registers hold the
+                    command's result from an independent hash and table model.
+                    Ten keys that share both stream identification buckets,
+                    found from the kernel of the CRC-32 hash, fill both buckets
+                    and stash entries 0 and 1, and lookups return those
+                    locations in ``SID_INDEX``. Command values outside each
+                    documented range, with high bits set, are answered with
+                    SLVERR and change neither the status, the window registers
+                    nor the table, also for the FRER commands.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
