@@ -504,9 +504,10 @@ fdb_learn_race      Forty 64-byte broadcasts from new stations in VLAN 1, one   
                     its port, unless ``LEARN_OVERFLOW`` and ``LEARN_FULL`` count
                     the miss, and ``LEARN_OVERFLOW`` must stay 0. A unicast to
                     each station then goes to its port alone, against the model.
-table_windows       With ``AGE_PERIOD`` 1, 160 FDB inserts and lookups, then 40  Status read in the cycle after a command write.
-                    commands each of the VLAN, stream identification, stream     Lookup hit in the stash. Every command register
-                    filter, stream gate, gate list pool and meter windows. Every given a value outside its range.
+table_windows       With ``AGE_PERIOD`` 1, 160 FDB inserts and lookups, each     Status read in the cycle after a command write.
+                    written after a random wait of up to 31 cycles, then 40      Lookup hit in the stash. Every command register
+                    commands each of the VLAN, stream identification, stream     given a value outside its range.
+                    filter, stream gate, gate list pool and meter windows. Every
                     status read that follows a command write at once shows BUSY
                     or DONE alone, and at DONE the result registers hold the
                     command's result from an independent hash and table model.

@@ -167,6 +167,7 @@ package arn_tb_table_tests_pkg;
 
     arn_table_shadow fdb_table;
     arn_table_shadow sid_table;
+    int              command_jitter;
 
     function new(arn_tb_env test_env, longint watchdog);
       super.new(test_env, watchdog);
@@ -200,6 +201,11 @@ package arn_tb_table_tests_pkg;
         if (done_seen && i >= POST_READS - 1) return;
       end
       env.error($sformatf("%s: not done after %0d reads", what, POLL_LIMIT));
+    endtask
+
+    // A random wait before a command write moves it against the aging visits
+    task jitter();
+      if (command_jitter > 0) env.wait_cycles($urandom_range(0, command_jitter - 1));
     endtask
 
     // Polls until done without judging the reads in between
@@ -244,6 +250,7 @@ package arn_tb_table_tests_pkg;
       what = $sformatf("FDB lookup of %015h", key);
       fdb_key(key);
       env.write(FWD_FDB_INDEX, 32'h0);
+      jitter();
       env.write(FWD_FDB_CMD, 3);
       if (judge) finish_command(FWD_FDB_CMD, what, status);
       else wait_done(FWD_FDB_CMD, what, status);
@@ -405,6 +412,7 @@ package arn_tb_table_tests_pkg;
       here = fdb_table.insert(key, (32'(is_static) << 8) | 32'(port), found);
       fdb_key(key);
       env.write(FWD_FDB_ENTRY, (32'(is_static) << 8) | 32'(port));
+      jitter();
       env.write(FWD_FDB_CMD, 1);
       finish_command(FWD_FDB_CMD, what, status);
       env.read(FWD_FDB_ENTRY, entry);
@@ -423,6 +431,7 @@ package arn_tb_table_tests_pkg;
     task fdb_window();
       logic [59:0] keys[$];
       env.settings.set_aging(1);
+      command_jitter = 32;
       for (int n = 0; n < FDB_COMMANDS / 2; n++) begin
         logic [59:0] key;
         bit          found;
@@ -442,6 +451,7 @@ package arn_tb_table_tests_pkg;
               $sformatf("FDB lookup of %015h: FDB_ENTRY %03h at done, expected %03h", keys[pick],
                         entry[10:0], expected[10:0]));
       end
+      command_jitter = 0;
       env.settings.set_aging(0);
     endtask
 
