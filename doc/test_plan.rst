@@ -496,6 +496,31 @@ mm_frag_count       One 9,216-byte preemptable frame to port 0 with twelve      
                     64-byte express frames placed 500 ns apart in its egress
                     time. At least four continuations of the one frame,
                     ``MM_FRAG_TX`` against the monitor, every frame intact.
+tx_threshold        TX_THRESHOLD of 14, 15, 16, 17 and 31 on the eight egress    Threshold at and above the FIFO depth on both
+                    ports. Single frames of 1,000 and 2,000 bytes, longer than   channels. Express and preemptable frames of 64
+                    the transmit FIFO, on the express channel with PMAC_MASK     to 9,216 bytes under load.
+                    clear, on the preemptable channel with PMAC_MASK set, and on
+                    both with preemption active. Then 24 permutation rounds of
+                    mixed sizes, a third of the frames in class 7. Each frame
+                    must leave within 4,000 core cycles, otherwise the
+                    scheduler's STATUS is reported. No underruns, counters
+                    against the model.
+reset_core_config   MAX_FRAME of 1,518 on one port drops a 2,000-byte frame as   Register read in the first cycle after the
+                    oversize. TX_THRESHOLD of 14 on another port delays the      reset, waiting for the sweep. Both settings
+                    start of a 2,000-byte frame against the reset value of 4 by  changed before the reset.
+                    more than one XGMII cycle, in four trials over the egress
+                    clock period. After a core reset of 40 cycles without
+                    traffic the registers read their reset values, frames of
+                    2,000, 4,004 and 9,216 bytes are flooded, and the start
+                    moves back to within half that step of the reset value.
+reset_core_sweep    Every port sends frames of 64 to 700 bytes back to back to   Frames arriving during the sweep on every port.
+                    its partner port, and the core reset is held for 30 cycles   First access after the reset. Lookups racing
+                    in the middle of them. No frame starts from 1.5 us before to the relearning.
+                    1 us after the planned end of the sweep (8,209 cycles after
+                    the release). Frames overlapping the reset or the sweep must
+                    be dropped, later frames forwarded intact, flooded until
+                    learned. RX_PORT_DROPS rises by no more than the frames
+                    dropped, counters after the sweep against the model.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
@@ -550,6 +575,12 @@ Line rate, any-to-any unicast       line_rate                        Figure prin
 Residence of an express frame       residence_idle, residence_busy   Limit of 120 core cycles plus 143 byte
                                                                      times, with preemption on the busy port.
 Reset of each domain alone          reset_port, reset_core
+Core reset under traffic, frames    reset_core_sweep                 Access in the first cycle after the reset.
+during the sweep                                                     Lookup lag bound asserted.
+Core reset of the port settings     reset_core_config                MAX_FRAME and TX_THRESHOLD, an access in
+                                                                     the first cycle after the reset.
+Every legal TX_THRESHOLD sends      tx_threshold                     Both channels, single frames and load.
+every frame
 Buffer exhaustion with multicast    buffer_exhaust,                  Split FRER copies at an empty shared pool.
 copies in flight                    frer_split_exhaust
 Sequence-number wraparound racing   frer_wrap_timeout                Frames 300 cycles either side of each
