@@ -20,7 +20,6 @@ package arn_tb_reset_tests_pkg;
   localparam logic [23:0] RESET_MAC_TX_UNDERRUNS  = 24'h03C;
   localparam logic [23:0] RESET_SCH_STATUS        = 24'h01C;
 
-  localparam int          RESET_FIFO_WORDS        = 16;
   localparam longint      RESET_CORE_PS           = 2222;
   localparam int          RESET_SWEEP_CYCLES      = 8209;   // BANK_CELLS + NUM_CHANNELS
   localparam int          RESET_MAX_FRAME_RESET   = 32'h2400;
@@ -81,9 +80,10 @@ package arn_tb_reset_tests_pkg;
       end
     endtask
 
-    function arn_frame unicast(int source_port, int dest_port, int bytes, bit express);
+    // Class 7 frames are tagged with VID 1, class 0 frames untagged
+    function arn_frame unicast(int source_port, int dest_port, int bytes, bit class_7);
       arn_frame item;
-      if (express) item = build_frame(station(dest_port, 0), station(source_port, 0), bytes, 1, 7);
+      if (class_7) item = build_frame(station(dest_port, 0), station(source_port, 0), bytes, 1, 7);
       else item = build_frame(station(dest_port, 0), station(source_port, 0), bytes);
       item.ingress_port = source_port;
       item.ready_ps     = $time;
@@ -104,8 +104,7 @@ package arn_tb_reset_tests_pkg;
       super.new(test_env, 600_000);
     endfunction
 
-    // One frame to each listed port at once, each from its own ingress port.
-    // Class 7 is tagged, class 0 untagged.
+    // One frame to each listed port at once, each from its own ingress port
     task send_round(int ports[$], bit express, int bytes, bit class_7 = express);
       arn_frame items[$];
       foreach (ports[i]) begin
@@ -134,7 +133,7 @@ package arn_tb_reset_tests_pkg;
       learn_stations();
       for (int p = 0; p < NUM_PORTS; p++) set_threshold(p, threshold[p % 8]);
 
-      // Single frames of 32 words, express with PMAC_MASK clear
+      // Single frames of 31 and 32 words, express with PMAC_MASK clear
       express_ports = '{1, 2, 3, 4, 5};
       send_round(express_ports, 1, 1000, 0);
       send_round(express_ports, 1, 1000, 1);
