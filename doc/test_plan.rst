@@ -519,8 +519,9 @@ reset_core_sweep    Every port sends frames of 64 to 700 bytes back to back to  
                     1 us after the planned end of the sweep (8,209 cycles after
                     the release). Frames overlapping the reset or the sweep must
                     be dropped, later frames forwarded intact, flooded until
-                    learned. RX_PORT_DROPS rises by no more than the frames
-                    dropped, counters after the sweep against the model.
+                    learned. RX_PORT_DROPS counts the frames that start after
+                    the reset is asserted (a start within 100 ns of it may go
+                    either way). Counters after the sweep against the model.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one

@@ -307,14 +307,21 @@ package arn_tb_reset_tests_pkg;
   // Scoreboard of the sweep test
   // ---------------------------------------------------------------------------
   // Frames overlapping the reset or the sweep are dropped and are not given
-  // to the model. After the sweep the FDB is relearned under traffic, so a
+  // to the model. Those that start after the receive FIFOs enter their joint
+  // reset, a few cycles after the reset is asserted, are counted in
+  // RX_PORT_DROPS, and a start within COUNT_BAND_PS of the assertion may go
+  // either way. After the sweep the FDB is relearned under traffic, so a
   // lookup that races a learn may flood or hit: the extra flood copies may
   // then be missing.
   class arn_sweep_scoreboard extends arn_scoreboard;
+    localparam longint COUNT_BAND_PS = 100_000;
+
     longint drop_from_ps  = longint'(1) << 62;
     longint drop_until_ps = 0;
     bit     race_floods;
     int     dropped[NUM_PORTS];
+    int     counted[NUM_PORTS];
+    int     uncounted[NUM_PORTS];
     int     raced;
 
     function new(arn_ref_model ref_model);
@@ -327,6 +334,8 @@ package arn_tb_reset_tests_pkg;
       port = item.ingress_port;
       if (port < NUM_PORTS && item.last_byte_ps > drop_from_ps && item.start_ps < drop_until_ps) begin
         dropped[port]++;
+        if (item.start_ps > drop_from_ps + COUNT_BAND_PS) counted[port]++;
+        else if (item.start_ps > drop_from_ps - COUNT_BAND_PS) uncounted[port]++;
         return;
       end
       races_before = model.races;
@@ -398,7 +407,6 @@ package arn_tb_reset_tests_pkg;
 
     virtual task run();
       longint      reset_ps;
-      longint      release_ps;
       longint      end_plan_ps;
       longint      begin_cycle;
       longint      sweep_cycles;
@@ -430,7 +438,6 @@ package arn_tb_reset_tests_pkg;
       env.cpu_slave.current = null;
       env.wait_cycles(RESET_CYCLES);
       env.core_vif.rst_n = 1;
-      release_ps = $time;
       model.reset();
       env.reset_buffer_settings();
       sweep_board.timestamp_locked = 0;
@@ -451,16 +458,22 @@ package arn_tb_reset_tests_pkg;
       sweep_board.race_floods = 1;
       env.drain(150_000);
 
-      // Drops: counted no more than once, and the statistics hold only the
-      // frames after the sweep
+      // Drops after the start of the joint reset are counted, and the
+      // statistics hold only the frames after the sweep
       for (int p = 0; p < NUM_PORTS; p++) begin
+        int rise;
         env.read(mac_register(p, RESET_MAC_RX_PORT_DROPS), value);
-        $display("port %0d: %0d frames dropped in the reset and sweep, RX_PORT_DROPS rose by %0d",
-                 p, sweep_board.dropped[p], 16'(value - port_drops_before[p]));
-        check(16'(value - port_drops_before[p]) <= sweep_board.dropped[p],
-              $sformatf("port %0d RX_PORT_DROPS rose by %0d with %0d frames dropped", p,
-                        16'(value - port_drops_before[p]), sweep_board.dropped[p]));
-        check(sweep_board.dropped[p] > 0, $sformatf("port %0d: no frame arrived during the sweep", p));
+        rise = int'(16'(value - port_drops_before[p]));
+        $display("port %0d: %0d frames dropped in the reset and sweep, %0d of them counted and %0d maybe, RX_PORT_DROPS rose by %0d",
+                 p, sweep_board.dropped[p], sweep_board.counted[p], sweep_board.uncounted[p],
+                 rise);
+        check(rise >= sweep_board.counted[p] &&
+              rise <= sweep_board.counted[p] + sweep_board.uncounted[p],
+              $sformatf("port %0d RX_PORT_DROPS rose by %0d, expected %0d to %0d", p, rise,
+                        sweep_board.counted[p],
+                        sweep_board.counted[p] + sweep_board.uncounted[p]));
+        check(sweep_board.counted[p] > 0,
+              $sformatf("port %0d: no frame arrived during the sweep", p));
       end
       $display("%0d lookups after the sweep raced a learn", sweep_board.raced);
       env.check_counters();
