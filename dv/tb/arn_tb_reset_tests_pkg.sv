@@ -446,14 +446,14 @@ package arn_tb_reset_tests_pkg;
       begin_cycle = env.cycles();
       env.read(MGMT_ID, value, RESP_OKAY, 1);
       sweep_cycles = env.cycles() - begin_cycle;
-      $display("sweep seen ended %0d cycles after the release, %0d ns before the planned end",
-               sweep_cycles, (end_plan_ps - $time) / 1000);
+      $display("sweep seen ended %0d cycles after the release, %0d ns after the planned end",
+               sweep_cycles, (longint'($time) - end_plan_ps) / 1000);
       check(sweep_cycles >= RESET_SWEEP_CYCLES,
             $sformatf("first access after the core reset answered after %0d cycles, before the sweep of %0d",
                       sweep_cycles, RESET_SWEEP_CYCLES));
       check($time < end_plan_ps + AFTER_END_PS,
             $sformatf("sweep ended %0d ns after the planned end, after the traffic resumed",
-                      ($time - end_plan_ps) / 1000));
+                      (longint'($time) - end_plan_ps) / 1000));
       for (int p = 0; p < NUM_PORTS; p++) sweep_board.cut_allowed[p] = 0;
       sweep_board.race_floods = 1;
       env.drain(150_000);
