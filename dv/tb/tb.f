@@ -22,6 +22,7 @@ dv/tb/arn_tb_isolation_pkg.sv
 dv/tb/arn_tb_limits_tests_pkg.sv
 dv/tb/arn_tb_cover_tests_pkg.sv
 dv/tb/arn_tb_table_tests_pkg.sv
+dv/tb/arn_tb_reset_tests_pkg.sv
 dv/tb/arn_tb_cover.sv
 dv/tb/arn_tb_cover_dpi.cpp
 dv/tb/arn_tb_top.sv
