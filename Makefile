@@ -247,6 +247,7 @@ TOP_GROUPS := --output-groups 8
 TOP_TEST_PACKAGES := arn_tb_tests_pkg arn_tb_stream_tests_pkg arn_tb_gate_tests_pkg \
                      arn_tb_isolation_pkg arn_tb_limits_tests_pkg arn_tb_preempt_tests_pkg \
                      arn_tb_cover_tests_pkg
+TOP_TEST_PACKAGES += arn_tb_overload_tests_pkg
 TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
 
 top-build-%:

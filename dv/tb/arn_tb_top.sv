@@ -199,6 +199,7 @@ module arn_tb_top;
     if (test == null) test = arn_tb_preempt_tests_pkg::create_preempt_test(name, env);
     if (test == null) test = arn_tb_limits_tests_pkg::create_limits_test(name, env);
     if (test == null) test = arn_tb_cover_tests_pkg::create_cover_test(name, env);
+    if (test == null) test = arn_tb_overload_tests_pkg::create_overload_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();

@@ -21,6 +21,7 @@ dv/tb/arn_tb_preempt_tests_pkg.sv
 dv/tb/arn_tb_isolation_pkg.sv
 dv/tb/arn_tb_limits_tests_pkg.sv
 dv/tb/arn_tb_cover_tests_pkg.sv
+dv/tb/arn_tb_overload_tests_pkg.sv
 dv/tb/arn_tb_cover.sv
 dv/tb/arn_tb_cover_dpi.cpp
 dv/tb/arn_tb_top.sv

@@ -1,0 +1,447 @@
+// =============================================================================
+// arn_tb_overload_tests_pkg.sv : express residence and floods on many ports
+// =============================================================================
+
+package arn_tb_overload_tests_pkg;
+  import arn_pkg::*;
+  import arn_ref_frame_pkg::*;
+  import arn_ref_model_pkg::*;
+  import arn_tb_bfm_pkg::*;
+  import arn_tb_env_pkg::*;
+  import arn_tb_tests_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  localparam logic [23:0] MAC_TX_UNDERRUNS = 24'h03C;
+
+  // Frame id that build_frame puts in the first payload bytes
+  function automatic longint frame_id(const ref byte unsigned data[$]);
+    int offset;
+    if (data.size() < 22) return -1;
+    offset = ({data[12], data[13]} == 16'(TPID_VLAN)) ? 18 : 14;
+    return longint'({data[offset], data[offset+1], data[offset+2], data[offset+3]});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // residence_burst: express residence behind a burst of broadcasts
+  // ---------------------------------------------------------------------------
+  // One egress port preempts classes 0 to 3 with verification answered by
+  // the partner. While a 9,216-byte class 0 frame is on its line, every port
+  // but one completes a 64-byte broadcast of class 0 to 3 in the 40 ns before
+  // the remaining port completes a 64-byte express frame to the egress port.
+  class arn_test_residence_burst extends arn_test_residence;
+    localparam int     TRIALS       = 8;
+    localparam longint WINDOW_PS    = 40_000;
+    localparam longint BURST_LEAD_PS = 5_500_000;
+
+    // A 64-byte frame started in lane 0 has its last byte eight words later
+    localparam longint LAST_BYTE_PS = 8 * XGMII_PERIOD_PS;
+
+    int                egress;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env, 1);
+      arn_tb_env::watchdog_cycles = 600_000 + 3 * NUM_CELLS;
+    endfunction
+
+    function void queue_at(arn_frame item, int port, longint ready_ps);
+      item.ingress_port = port;
+      item.start_lane   = 0;
+      item.ready_ps     = ready_ps;
+      env.send(item);
+    endfunction
+
+    task burst_trial(int trial, int express_class, longint phase_ps, output real residence_ns);
+      int       bulk_port;
+      int       express_port;
+      int       reassembled;
+      longint   target_ps;
+      arn_frame bulk;
+      arn_frame express;
+      arn_frame broadcasts[$];
+
+      residence_ns = -1.0;
+      bulk_port    = (egress + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
+      do begin
+        express_port = $urandom_range(0, NUM_PORTS - 1);
+      end while (express_port == egress || express_port == bulk_port);
+      env.set_clock_phase(express_port, egress, phase_ps);
+      reassembled = env.monitors[egress].reassembled;
+
+      // Long preemptable frame on the egress line
+      bulk = build_frame(station(egress, 0), station(bulk_port, 0), MAX_FRAME);
+      queue_at(bulk, bulk_port, $time);
+      while (env.monitors[egress].busy_bytes() <= 16) env.wait_cycles(1);
+      env.wait_cycles($urandom_range(0, int'(BURST_LEAD_PS)) / 2222);
+
+      // Broadcasts end one to five words before the express frame
+      target_ps = $time + 100_000;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        arn_frame item;
+        if (p == express_port) continue;
+        item = build_frame(48'hFFFF_FFFF_FFFF, station(p, 0), 64, 1, $urandom_range(0, 3));
+        queue_at(item, p, target_ps - LAST_BYTE_PS -
+                 longint'($urandom_range(int'(XGMII_PERIOD_PS), int'(WINDOW_PS - XGMII_PERIOD_PS))));
+        broadcasts.push_back(item);
+      end
+      express = build_frame(station(egress, 0), station(express_port, 0), 64, 1, express_class);
+      scoreboard.watch_frame = express;
+      scoreboard.watch_copy  = null;
+      queue_at(express, express_port, target_ps - LAST_BYTE_PS);
+
+      while (!express.sent) env.wait_cycles(1);
+      check(env.monitors[egress].busy_bytes() > 0, $sformatf(
+            "trial %0d: the long frame left port %0d before the express frame arrived", trial,
+            egress));
+      foreach (broadcasts[i]) begin
+        longint lead_ps;
+        lead_ps = express.last_byte_ps - broadcasts[i].last_byte_ps;
+        check(broadcasts[i].sent && lead_ps >= 0 && lead_ps <= WINDOW_PS, $sformatf(
+              "trial %0d: broadcast from port %0d ended %0d ps before the express frame, outside 0 to %0d ps",
+              trial, broadcasts[i].ingress_port, lead_ps, WINDOW_PS));
+      end
+      env.drain();
+
+      check(env.monitors[egress].reassembled > reassembled, $sformatf(
+            "trial %0d: the long frame was not preempted on port %0d", trial, egress));
+      if (scoreboard.watch_copy == null) begin
+        env.error($sformatf("trial %0d: express frame not seen at port %0d", trial, egress));
+        return;
+      end
+      residence_ns = real'(scoreboard.watch_copy.seen_ps - express.last_byte_ps) / 1000.0;
+      $display("FIGURE residence_burst trial %0d, class %0d from port %0d to port %0d behind port %0d and %0d broadcasts, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, make top-large.residence_burst)",
+               trial, express_class, express_port, egress, bulk_port, broadcasts.size(), phase_ps,
+               residence_ns, residence_ns / CORE_PERIOD_NS, residence_ns / BYTE_TIME_NS, LIMIT_NS);
+    endtask
+
+    virtual task run();
+      verify_status_e status;
+      real            worst_ns;
+      int             worst_class;
+
+      env.wait_cycles(100);
+      learn_stations();
+
+      egress = $urandom_range(0, NUM_PORTS - 1);
+      env.settings.set_pmac_mask(egress, 8'h0F);
+      env.monitors[egress].answer_verify = 1;
+      env.settings.set_preemption(egress, 1);
+      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
+      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                  egress, status.name()));
+
+      // Classes 4 to 7 in turn, each trial in its own slice of the egress
+      // clock period
+      worst_ns    = 0.0;
+      worst_class = -1;
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        real    residence_ns;
+        longint slice_ps;
+        int     express_class;
+        slice_ps      = XGMII_PERIOD_PS / TRIALS;
+        express_class = 4 + trial % 4;
+        burst_trial(trial, express_class,
+                    trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1), residence_ns);
+        if (residence_ns > worst_ns) begin
+          worst_ns    = residence_ns;
+          worst_class = express_class;
+        end
+        env.wait_cycles($urandom_range(10, 50));
+      end
+      $display("FIGURE residence_burst worst of %0d trials: %.1f ns (class %0d), limit %.1f ns (make top-large.residence_burst)",
+               TRIALS, worst_ns, worst_class, LIMIT_NS);
+      check(worst_ns > 0.0, "no residence was measured");
+      check(worst_ns <= LIMIT_NS,
+            $sformatf("residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+                      worst_ns, LIMIT_NS));
+      check_merge_tx();
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Copies of every frame, expected and delivered
+  // ---------------------------------------------------------------------------
+  // Stands between the BFMs and the scoreboard. The copies the model gives a
+  // frame are the queues that grew in the scoreboard, and a copy is
+  // delivered when the scoreboard matched it.
+  class arn_copy_ledger extends arn_listener;
+    arn_scoreboard     scoreboard;
+    bit [NUM_DEST-1:0] expected[longint];
+    bit [NUM_DEST-1:0] delivered[longint];
+
+    function new(arn_scoreboard board);
+      scoreboard = board;
+    endfunction
+
+    virtual function void ingress_done(arn_frame item);
+      int                earlier[NUM_DEST];
+      bit [NUM_DEST-1:0] mask;
+      for (int d = 0; d < NUM_DEST; d++) earlier[d] = scoreboard.outstanding_port(d);
+      scoreboard.ingress_done(item);
+      mask = '0;
+      for (int d = 0; d < NUM_DEST; d++) mask[d] = scoreboard.outstanding_port(d) > earlier[d];
+      expected[longint'(item.id)] = mask;
+    endfunction
+
+    virtual function void egress_frame(arn_observed item);
+      longint matched;
+      longint id;
+      matched = scoreboard.egress_frames[item.port];
+      scoreboard.egress_frame(item);
+      if (scoreboard.egress_frames[item.port] == matched) return;
+      id = frame_id(item.data);
+      if (!delivered.exists(id)) delivered[id] = '0;
+      delivered[id][item.port] = 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // flood_preempt: every port floods with preemption on every port
+  // ---------------------------------------------------------------------------
+  // Every port gets a random PMAC_MASK, and with preemption set each port
+  // writes ADD_FRAG_SIZE 1 before PREEMPT_ENABLE, with the partner answering
+  // the verify. After one learning frame per port, every port receives 18
+  // frames of 64 to 1,504 bytes back to back, VLAN 1 with a random PCP, 40 %
+  // broadcast and the rest unicast to another port. Copies may be refused
+  // at ingress or admission, where the statistics count them, but none may
+  // leave cut or errored. +overload_pmac_zero keeps every PMAC_MASK at 0.
+  class arn_test_flood_preempt extends arn_tb_traffic_test;
+    localparam int FLOOD_FRAMES      = 18;
+    localparam int BROADCAST_PERCENT = 40;
+    localparam int MAX_SUM           = FLOOD_FRAMES * NUM_DEST;
+
+    bit             preempt;
+    arn_copy_ledger ledger;
+    arn_frame       flood[$];
+
+    function new(arn_tb_env test_env, bit with_preemption);
+      super.new(test_env, 1_000_000);
+      preempt = with_preemption;
+    endfunction
+
+    // Ingress counts of every port: frames kept and frames lost whole
+    task read_ingress(output longint kept[NUM_PORTS], output longint lost[NUM_PORTS]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint value;
+        env.read_counter(p, STAT_RX_FRAMES, kept[p]);
+        lost[p] = 0;
+        env.read_counter(p, STAT_RX_OVERFLOW, value);
+        lost[p] += value;
+        env.read_counter(p, STAT_RX_OTHER_ERROR, value);
+        lost[p] += value;
+        env.read_counter(p, STAT_RX_QUEUE_FULL, value);
+        lost[p] += value;
+      end
+    endtask
+
+    // Copies refused at admission, per egress port
+    task read_refusals(output longint drops[NUM_DEST]);
+      for (int d = 0; d < NUM_DEST; d++) begin
+        drops[d] = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          longint value;
+          env.read_counter(d, STAT_QUEUE_DROP + c, value);
+          drops[d] += value;
+        end
+      end
+    endtask
+
+    task configure();
+      logic [7:0] masks[NUM_PORTS];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        masks[p] = $test$plusargs("overload_pmac_zero") ? 8'h00 : 8'($urandom);
+        env.settings.set_pmac_mask(p, masks[p]);
+      end
+      $display("flood: PMAC_MASK %p, preemption %s", masks, preempt ? "on" : "off");
+      if (!preempt) return;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.monitors[p].answer_verify = 1;
+        env.settings.set_preemption(p, 1, 0, 1, 10, 3);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        verify_status_e status;
+        env.settings.wait_verify(p, VERIFY_SUCCEEDED, 200_000, status);
+        check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                    p, status.name()));
+      end
+    endtask
+
+    function void queue_flood();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < FLOOD_FRAMES; i++) begin
+          arn_frame    item;
+          logic [47:0] dest;
+          int          other;
+          if ($urandom_range(0, 99) < BROADCAST_PERCENT) begin
+            dest = 48'hFFFF_FFFF_FFFF;
+          end else begin
+            other = (p + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
+            dest  = station(other, 0);
+          end
+          item              = build_frame(dest, station(p, 0), $urandom_range(60, 1500) + 4, 1,
+                                          $urandom_range(0, 7));
+          item.ingress_port = p;
+          item.ready_ps     = $time;
+          env.send(item);
+          flood.push_back(item);
+        end
+      end
+    endfunction
+
+    // Sums of exactly count entries of values, as a bit per sum
+    function void choose_sums(const ref int values[$], input int count,
+                              output bit sums[MAX_SUM + 1]);
+      bit reach[FLOOD_FRAMES + 1][MAX_SUM + 1];
+      reach[0][0] = 1'b1;
+      foreach (values[i]) begin
+        for (int k = i; k >= 0; k--) begin
+          for (int s = MAX_SUM - values[i]; s >= 0; s--) begin
+            if (reach[k][s]) reach[k+1][s+values[i]] = 1'b1;
+          end
+        end
+      end
+      sums = reach[count];
+    endfunction
+
+    // Every missing copy was refused at admission or belongs to a frame lost
+    // whole at ingress. A frame with no copy delivered may be either, so the
+    // ingress losses of each port are matched against its choices of such
+    // frames.
+    task account(longint kept_before[NUM_PORTS], longint lost_before[NUM_PORTS],
+                 longint drops_before[NUM_DEST]);
+      longint kept[NUM_PORTS];
+      longint lost[NUM_PORTS];
+      longint drops[NUM_DEST];
+      longint partial[NUM_DEST];
+      longint missing_at[NUM_DEST];
+      int     unseen[NUM_PORTS][$];
+      longint expected_total;
+      longint delivered_total;
+      longint refused_total;
+      longint lost_total;
+      bit     reach[NUM_PORTS * MAX_SUM + 1];
+      int     reach_top;
+
+      read_ingress(kept, lost);
+      read_refusals(drops);
+      foreach (flood[i]) begin
+        bit [NUM_DEST-1:0] expected;
+        bit [NUM_DEST-1:0] delivered;
+        longint            id;
+        id        = longint'(flood[i].id);
+        expected  = ledger.expected.exists(id) ? ledger.expected[id] : '0;
+        delivered = ledger.delivered.exists(id) ? ledger.delivered[id] : '0;
+        check(ledger.expected.exists(id), $sformatf("%s never completed at ingress",
+                                                    flood[i].describe()));
+        check((delivered & ~expected) == '0, $sformatf("%s delivered to ports %0h, model %0h",
+                                                       flood[i].describe(), delivered, expected));
+        expected_total  += $countones(expected);
+        delivered_total += $countones(delivered & expected);
+        for (int d = 0; d < NUM_DEST; d++) begin
+          if (expected[d] && !delivered[d]) begin
+            missing_at[d]++;
+            if (delivered != '0) partial[d]++;
+          end
+        end
+        if (delivered == '0) unseen[flood[i].ingress_port].push_back($countones(expected));
+      end
+
+      // Frames lost whole at ingress, port by port
+      reach[0]  = 1'b1;
+      reach_top = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bit     sums[MAX_SUM + 1];
+        bit     next[NUM_PORTS * MAX_SUM + 1];
+        longint port_lost;
+        port_lost   = lost[p] - lost_before[p];
+        lost_total += port_lost;
+        check(kept[p] - kept_before[p] == FLOOD_FRAMES - port_lost, $sformatf(
+              "port %0d: RX_FRAMES rose by %0d and %0d frames were lost at ingress, of %0d sent",
+              p, kept[p] - kept_before[p], port_lost, FLOOD_FRAMES));
+        check(port_lost <= unseen[p].size(), $sformatf(
+              "port %0d: %0d frames lost at ingress, only %0d had no copy delivered", p, port_lost,
+              unseen[p].size()));
+        if (port_lost > unseen[p].size()) continue;
+        choose_sums(unseen[p], int'(port_lost), sums);
+        next = '{default: 1'b0};
+        for (int a = 0; a <= reach_top; a++) begin
+          if (!reach[a]) continue;
+          for (int b = 0; b <= MAX_SUM; b++) if (sums[b]) next[a+b] = 1'b1;
+        end
+        reach      = next;
+        reach_top += MAX_SUM;
+      end
+
+      // Copies refused at admission, port by port and in all
+      for (int d = 0; d < NUM_DEST; d++) begin
+        longint refused;
+        refused        = drops[d] - drops_before[d];
+        refused_total += refused;
+        check(refused >= partial[d] && refused <= missing_at[d], $sformatf(
+              "port %0d: QUEUE_DROP rose by %0d, %0d copies missing, %0d of them from frames delivered elsewhere",
+              d, refused, missing_at[d], partial[d]));
+      end
+      $display("FIGURE %s: %0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress (make top-large.%s)",
+               env.name, flood.size(), expected_total, delivered_total, refused_total, lost_total,
+               env.name);
+      check(expected_total - delivered_total - refused_total >= 0 &&
+            expected_total - delivered_total - refused_total <= NUM_PORTS * MAX_SUM &&
+            reach[expected_total - delivered_total - refused_total], $sformatf(
+            "%0d copies missing, %0d refused at admission, and no choice of the %0d frames lost at ingress accounts for the other %0d",
+            expected_total - delivered_total, refused_total, lost_total,
+            expected_total - delivered_total - refused_total));
+    endtask
+
+    virtual task run();
+      longint kept_before[NUM_PORTS];
+      longint lost_before[NUM_PORTS];
+      longint drops_before[NUM_DEST];
+
+      ledger = new(scoreboard);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.drivers[p].listener  = ledger;
+        env.monitors[p].listener = ledger;
+      end
+      env.cpu_master.listener = ledger;
+      env.cpu_slave.listener  = ledger;
+      env.cpu_slave.ready_percent = 100;
+
+      env.wait_cycles(100);
+      configure();
+      learn_stations();
+
+      read_ingress(kept_before, lost_before);
+      read_refusals(drops_before);
+      scoreboard.lossy = 1;
+      queue_flood();
+      env.drain(1_000_000);
+      scoreboard.lossy = 0;
+
+      account(kept_before, lost_before, drops_before);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [31:0] value;
+        env.settings.read_mac(p, MAC_TX_UNDERRUNS, value);
+        check(value[15:0] == 0, $sformatf("port %0d TX_UNDERRUNS is %0d", p, value[15:0]));
+      end
+      check_merge_tx();
+      env.check_counters(0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  function automatic arn_tb_test create_overload_test(string name, arn_tb_env env);
+    arn_test_residence_burst residence_burst;
+    arn_test_flood_preempt   flood_preempt;
+    case (name)
+      "residence_burst":   begin residence_burst = new(env);  return residence_burst; end
+      "flood_preempt":     begin flood_preempt = new(env, 1); return flood_preempt;   end
+      "flood_preempt_off": begin flood_preempt = new(env, 0); return flood_preempt;   end
+      default:             return null;
+    endcase
+  endfunction
+
+endpackage
