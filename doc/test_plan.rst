@@ -496,6 +496,33 @@ mm_frag_count       One 9,216-byte preemptable frame to port 0 with twelve      
                     64-byte express frames placed 500 ns apart in its egress
                     time. At least four continuations of the one frame,
                     ``MM_FRAG_TX`` against the monitor, every frame intact.
+residence_burst     Twelve ports (large build). One egress port preempts classes Eight trials, classes 4 to 7 twice, each in
+                    0 to 3 with verification answered by the partner. While a    its own eighth of the egress clock period and
+                    9,216-byte class 0 frame from another port is on its line,   at a random point of the first 5.5 us of the
+                    every port but one completes a 64-byte broadcast of class 0  long frame. Eleven broadcasts of twelve copies
+                    to 3 in the 40 ns before the last port completes a 64-byte   each just ahead of the express frame.
+                    express frame of class 4 to 7 to the egress port. The
+                    residence of each express frame against the limit of
+                    section 4, every broadcast copy, the long frame reassembled
+                    and the express frames against the model, and the counters.
+                    ``MM_FRAG_TX`` and ``MM_HOLD`` as for mm_mixed.
+flood_preempt       Twelve ports (large build), every PMAC_MASK random,          Overload of the reader with both channels of
+                    ``ADD_FRAG_SIZE`` 1 and preemption verified with the partner the busy ports in use. Copies refused at
+                    on every port. After one learning frame per port, every      admission. Fragments under overload.
+                    port receives 18 frames of 64 to 1,504 bytes back to back,
+                    VLAN 1 with a random PCP, 40 % broadcast and the rest
+                    unicast to another port. No frame at any pin is cut or
+                    errored, ``TX_UNDERRUNS`` stays 0, every frame delivered is
+                    one the model expects, ``RX_FRAMES`` of each port rose by
+                    its frames less those lost whole at ingress
+                    (``RX_OVERFLOW``, ``RX_OTHER_ERROR``, ``RX_QUEUE_FULL``),
+                    ``QUEUE_DROP`` of each port lies between its copies missing
+                    from partly delivered frames and all its copies missing,
+                    and the missing copies equal the refusals plus the copies
+                    of some choice of undelivered frames as many as each port
+                    lost at ingress.
+flood_preempt_off   As flood_preempt with ``MM_CONTROL`` left at 0, so           Overload with PMAC_MASK set and preemption
+                    preemptable classes leave whole with SMD-E.                  off.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
@@ -507,6 +534,11 @@ refusals of the model), ``+limits_history=N`` (frer_outcomes, the history
 length of the model), ``+limits_burst_skew=N`` (meter_colour_modes, the
 committed burst of the model) and ``+limits_closed_more_ns=N``
 (gate_close_load, the guard band of the pin monitor).
+
+The flood tests read ``+overload_pmac_zero``, which keeps every PMAC_MASK at
+0, so every copy takes the express channel. No listed run sets it. A run with
+it checks the accounting of missing copies on a flood that uses one channel
+of each port.
 
 3 Requirements and review findings
 ==================================
@@ -560,6 +592,11 @@ Backward time step in a schedule    gate_step_pins, psfp_gate_step   Egress gate
 Isolation of reserved streams       isolation, isolation_preempt     Egress Scheduler section 11 bounds.
 Shares of strict, credit-based and  shaper_shares, gate_shaper       Order of picks from Egress Scheduler
 DWRR classes                                                         section 4.
+Residence of an express frame       residence_burst (large build)    The limit of section 4 with 132 broadcast
+behind a burst of broadcasts                                         copies completing in the 40 ns before it.
+Overload with preemptable channels  flood_preempt,                   Buffer Manager section 5.1 and Port MAC
+in use, no transmit underrun        flood_preempt_off (large build)  sections 3.1 and 3.2. Copies lost only
+                                                                     where the statistics count them.
 =================================== ================================ ==========================================
 
 4 Measurements
