@@ -201,6 +201,7 @@ module arn_tb_top;
     if (test == null) test = arn_tb_cover_tests_pkg::create_cover_test(name, env);
     if (test == null) test = arn_tb_table_tests_pkg::create_table_test(name, env);
     if (test == null) test = arn_tb_reset_tests_pkg::create_reset_test(name, env);
+    if (test == null) test = arn_tb_overload_tests_pkg::create_overload_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();
