@@ -235,7 +235,9 @@ stands, are listed in the following table.
        nearly full.
      - ``unit-qm`` cases ``room and priority`` and ``express copies`` (the
        latter fails on a copy that chooses the FIFO by PRIORITY_MASK
-       alone). Top level: ``residence_busy`` and ``flood_load``.
+       alone). Top level: ``residence_busy``, ``flood_load`` and
+       ``top-large.residence_burst`` (express classes 4 to 7 behind 132
+       broadcast copies on twelve ports).
    * - R2-4
      - A frame whose source address was corrupted moves another station's
        FDB entry before its FCS error is known.
@@ -501,3 +503,89 @@ listed in the following table.
        the lower channel 1 to 1,421. ``make top-large.port_overload``: the
        median latency of a 69-byte frame is 532 to 590 ns on every port,
        and the test still fails on its per-port floors (known-issues list).
+
+1.6 Review of the per-copy frame FIFO choice and the core reset
+---------------------------------------------------------------
+
+The choice of frame FIFO by copy and the port's behaviour at a core reset
+were reviewed from the documents by a reviewer who had no part in them. The
+findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-1
+     - For three cycles after a write of PRIORITY_MASK or a PMAC_MASK every
+       copy needs room in both frame FIFOs, so a reserved class-7 copy is
+       refused while the bulk FIFO is nearly full.
+     - high
+     - None yet. Admission would choose each copy's FIFO and carry the
+       choice with the frame, which removes the window. Listed in the
+       known-issues list.
+     - None.
+   * - R3-2
+     - Twelve ports, PMAC_MASK 0x02 on ports 1 to 11, one port flooding
+       class 0 and eleven ports of class-7 unicast: 327 million priority
+       copies a second against at most 286 million of expansion, so about
+       12% of priority copies, reserved ones among them, are refused.
+     - high
+     - None yet. Listed in the known-issues list.
+     - None.
+   * - R3-3
+     - The residence target is met only while few priority copies wait
+       ahead of an express copy. Best-effort classes left express by
+       PMAC_MASK 0x01 on every port put 91 copies ahead of a class-7
+       unicast (at least 393 ns), and the documented latency terms exceed
+       the target at twelve ports with no copy ahead.
+     - high
+     - None yet. The known-issues list states the condition and the
+       derived figures in place of a bound.
+     - ``top-default.residence_busy`` and ``top-large.residence_burst``
+       measure the cases that the target names.
+   * - R3-4
+     - The Queue Manager document did not say in which cycle arriving frames
+       follow a new mask, and a switch at the write would overflow a FIFO.
+     - medium
+     - Frames arriving during the three-cycle window keep the old choice,
+       and the new one applies after it (Arnhem-TSN Queue Manager, section
+       2).
+     - ``unit-qm`` case ``mask change`` (fails with the choice taken at
+       once).
+   * - R3-5
+     - The interface specification promised completion order in every
+       queue, while a mask write can let later copies overtake earlier ones.
+     - medium
+     - The exception is stated in Arnhem-TSN Interface Specification,
+       section 3, and in the known-issues list.
+     - None.
+   * - R3-6
+     - The frame handoff to the queue manager was named
+       ``bm_qm_frame_valid`` in two documents and ``frer_qm_frame_valid`` in
+       two others.
+     - low
+     - The architecture and the Buffer Manager document name the path
+       through FRER.
+     - None.
+   * - R3-7
+     - The interface specification said that a core reset returns every
+       counter to its reset value and that sweep drops count in
+       ``RX_PORT_DROPS``, which only a port reset clears.
+     - medium
+     - ``RX_PORT_DROPS`` and ``TX_UNDERRUNS`` keep their values through a
+       core reset (Arnhem-TSN Interface Specification, section 4).
+     - ``top-default.reset_core_sweep`` counts the sweep drops.
+   * - R3-8
+     - Port MAC section 4 did not say which MAX_FRAME a port uses after a
+       port reset.
+     - medium
+     - The port copies take the core's values after a port reset and the
+       reset values after a core reset (Port MAC, section 4, and Interface
+       Specification, section 4).
+     - ``top-default.reset_core_config``, ``unit-mac`` case
+       ``core_reset_registers``.

@@ -55,6 +55,20 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
+   * - ``top-large-flood_preempt``, ``top-large-flood_preempt_off``
+     - Twelve ports, PMAC_MASK drawn at random on every port (with
+       preemption verified, and without), 18 frames of 64 to 1,504 bytes
+       back to back on every port, 40% broadcast. A transmit FIFO runs
+       empty inside a frame (``a_no_underrun``) on some port soon after
+       the flood starts (87 to 94 us into the run, seeds 1 to 3), so the frame ends with an error character and is lost
+       without a count in the statistics (seed 1: 33 underruns on 11
+       ports). With PMAC_MASK 0 on every port the same flood passes
+       (``+overload_pmac_zero``), and the eight-port build passes the same
+       load. A reader that serves channels whose frame is at the pins ahead
+       of channels that only fill was tried, and the first underrun came at
+       the same time to the picosecond, so the reader's order is not the
+       cause. The cause is not located (Arnhem-TSN Buffer Manager, section
+       5.1, whose bound this breaks).
 
 2 Features not yet built
 ========================
@@ -523,11 +537,31 @@ not fixed.
   frame FIFO can reorder copies of a queue that moves to the priority FIFO
   (Arnhem-TSN Queue Manager, section 2).
 * An express copy to a port that preempts waits in expansion for every
-  priority copy delivered before it, at up to two cycles each. The worst
-  ``residence_busy`` trial (172.9 ns, ``make top-default.residence_busy``)
-  leaves 208.2 ns of the 381.1 ns target in the default build, room for 46
-  such copies. A burst of express-class broadcasts with preemption on every
-  port can exceed it. No test sends one.
+  priority copy delivered before it, at up to two cycles each, so the
+  residence target is not a bound. A PMAC_MASK that leaves best-effort
+  classes express makes their broadcasts priority copies. With PMAC_MASK
+  0x01 on every port of the default build, 13 class-1 broadcasts completing
+  together put 91 priority copies ahead of a class-7 unicast, which then
+  takes at least 393 ns against 381.1 ns. The latency terms of the
+  selection-to-pins path (Egress Scheduler, section 6.2.3) alone leave
+  32.6 ns of the target at eight ports and exceed it by 20.7 ns at twelve
+  ports with no copy ahead, although the worst measured residence is
+  172.9 ns (``make top-default.residence_busy``) and 240.9 ns at twelve
+  ports behind 132 bulk copies (``make top-large.residence_burst``). These
+  figures are derived from the documents and not run.
+* A frame that completes during the three cycles after a write of
+  PRIORITY_MASK or a PMAC_MASK needs room in both frame FIFOs for each copy,
+  so a reserved copy of a class that the write does not move is refused
+  while the other FIFO is nearly full (Arnhem-TSN Queue Manager, section 2).
+* In the twelve-port build a flood of a class that is express at ports that
+  preempt is made of priority copies. With PMAC_MASK 0x02 on ports 1 to 11,
+  one port flooding 64-byte class-0 frames and eleven ports of class-7
+  unicast at line rate offer 327 million priority copies a second, while
+  expansion has at most 286 million after the dequeues. The priority FIFO
+  then reaches its room threshold, and about 12% of priority copies are
+  refused at admission, reserved class-7 copies among them. With PMAC_MASK
+  0 the flood is bulk and nothing reserved is lost. This is derived and not
+  run.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
 * An event prepared before a configuration change was planned takes
