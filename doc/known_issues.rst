@@ -546,7 +546,7 @@ not fixed.
   selection-to-pins path (Egress Scheduler, section 6.2.3) alone leave
   32.6 ns of the target at eight ports and exceed it by 20.7 ns at twelve
   ports with no copy ahead, although the worst measured residence is
-  172.9 ns (``make top-default.residence_busy``) and 240.9 ns at twelve
+  172.9 ns (``make top-default.residence_busy``) and 220.0 ns at twelve
   ports behind 132 bulk copies (``make top-large.residence_burst``). These
   figures are derived from the documents and not run.
 * A frame that completes during the three cycles after a write of

@@ -66,6 +66,7 @@ build unless stated.
 | Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 172.9 ns (77.8 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
 | Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.93 us of 8.14 us (strict class 7), 11.38 us of 16.74 us (credit class 6), 18.28 us of 38.43 us (credit class 5, sharing the metered stream's queue), 16.42 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
 | The same with the flood preemptable on the egress port (`make top-default.isolation_preempt`) | zero loss; worst 0.18 us of 1.98 us (class 7), 4.43 us of 10.58 us (class 6), 15.54 us of 30.35 us (class 5), 16.46 us of 17.69 us (class 4) | zero loss, within each stream's bound |
+| Residence of an express frame of class 4 to 7 on twelve ports, behind a 9,216-byte preemptable frame and 132 broadcast copies of classes 0 to 3, worst of 8 trials (`make top-large.residence_burst`) | 220.0 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Gate transition against its scheduled PTP time, at the scheduler's gate state (`make unit-sched`) | worst 2.111 ns over 1,099 transitions | one core cycle (2.222 ns) |
 | Gate transition at the top level, at the gate-state register read with the time base fraction, 376 transitions across a swap and two time steps (`make top-default.gate_timing`), and with entries of 1 to 5 core cycles (`make top-default.gate_short_entries`) | worst 2.111 ns | one core cycle (2.222 ns) |
 | First and last byte of every frame at the pins against its gate window, every gate test (for example `make top-default.gate_short_entries`) | no byte before an opening or after a close less the guard band; first byte 39 to 49 ns after an opening | no byte across a closed gate or its guard band |
