@@ -271,25 +271,17 @@ below.
   selection (about 21,500) and the guard hold (about 8,000) would all have
   to shrink. The eight fit products of the selection and the eight
   credit-based shapers were not changed.
-* CI misses its 90-minute aim on two cores and meets the 120-minute limit
-  by about one minute. ``taskset -c 0,1 .ci/run`` on a clean clone with an
-  empty home took 118.8 minutes and 13,679 CPU seconds, on a revision
-  before the last changes of the mutant rows, the MAC unit's case order,
-  the reader and the gate engine. The final revision took 39.0 minutes and
-  13,175 CPU seconds on six cores (``taskset -c 2-7 .ci/run``), so two
-  cores need at least 110 minutes for it. No run on all eight cores and no
-  two-core run of the final revision were made. In both runs the first
-  mutant rows of each unit missed the cache entries of their unit's build
-  and rebuilt the unit (bm rows M14 to M18 took 120 to 211 CPU seconds).
-  The same misses follow by hand when ``LANG`` is unset, because Python
-  then sets ``LC_CTYPE`` for the rows and the cache hashes it. The Makefile
-  stops Python from doing so, and no CI run has been made with it. The
-  largest items are the 67 mutant rows (4,346 CPU seconds), the default
-  tests (2,745), the unit builds (1,608), the three model builds (1,677)
-  and the proofs (996). The generated C++ of a top-level model is about 104 MB, and a profile of the
-  default model spreads its run time over every design file, so no file is
-  cold enough to compile at ``-O0`` (at ``-O0`` the design runs about seven
-  times slower).
+* CI's two-core time is not measured for this revision. ``.ci/run`` on a
+  clean clone with an empty home and no locale set took 12.2 minutes and
+  5,449 CPU seconds on all eight cores of an idle machine. The last
+  two-core run (``taskset -c 0,1 .ci/run``, 118.8 minutes and 13,679 CPU
+  seconds) was made on an older revision on a loaded machine, where the
+  first mutant rows of each unit also missed their unit's cache entries,
+  because Python set ``LC_CTYPE`` for the rows and the cache hashes it. The
+  Makefile now stops Python from doing so. The generated C++ of a top-level
+  model is about 104 MB, and a profile of the default model spreads its run
+  time over every design file, so no file is cold enough to compile at
+  ``-O0`` (at ``-O0`` the design runs about seven times slower).
 * A row that adds or removes a variable of the model changes the model's
   header and rebuilds its whole unit whatever the cache holds, as ``make
   mutant-M22`` does (99 CPU seconds), because its index past the end of

@@ -168,35 +168,31 @@ Makefile keeps Python from setting `LC_CTYPE` for the rows that
 `scripts/mutants.py` starts. Every check writes its wall and CPU seconds to
 `build/logs/times.tsv`, and `make summary` adds them up.
 
-`.ci/run` on a clean clone with an empty home, restricted to six of the
-eight cores of the machine (`taskset -c 2-7 .ci/run`, so `make -j 6`), took
-39.0 minutes (2,337 s with the package installs), and its 213 checks used
-13,175 CPU seconds. 204 passed, none failed, and 9 were known failures or
-recorded equivalents. No run on all eight cores was made of this revision.
-A run restricted to two cores (`taskset -c 0,1 .ci/run`, so `make -j 2`),
-made on an earlier revision that lacked the cache checksums of the
-precompiled headers, the new case order of the MAC unit test, the reader's
-tie fix and the scheduler's gate engine change, took 118.8 minutes (7,130
-s) with 13,679 CPU seconds, with 202 passed, none failed and 11 known. That
-is inside the 120-minute limit by about one minute and well over the
-90-minute aim. In both runs the first mutant rows of each unit missed the
-cache entries of their unit's build (Arnhem-TSN Known Issues, section 3).
-The checks of the six-core run took the CPU seconds below.
+`.ci/run` on a clean clone with an empty home and no locale set, on all
+eight cores of an otherwise idle machine (`make -j 8`), took 12.2 minutes
+(732 s with the package installs), and its 221 checks used 5,449 CPU
+seconds. 210 passed, none failed, and 11 were known failures or recorded
+equivalents. The mutant rows read their unit's cache entries (the compiler
+cache hit 1,913 of 2,599 compiles). No two-core run of this revision was
+made. Earlier runs on a loaded machine, with the mutant rows missing the
+cache, used 13,175 CPU seconds on six cores and took 118.8 minutes on two,
+and CPU seconds measured under such load are not comparable with these. The
+checks of the eight-core run took the CPU seconds below.
 
-| Checks (`.ci/run`, six cores) | Count | CPU seconds |
+| Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
-| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 736, 535, 406 |
-| Twelve-port tests (`top-large.stream_fill` is the longest) | 6 | 699 |
-| Default tests | 61 | 2,745 |
-| Small-build tests | 6 | 82 |
-| Unit builds | 21 | 1,608 |
-| Unit runs | 22 | 680 |
-| Mutant rows | 67 | 4,346 |
-| `elab-large`, `elab-default`, `elab-small` | 3 | 121, 83, 38 |
-| Lint | 6 | 94 |
-| Proofs (`make formal`) | 17 | 996 |
-| Coverage report | 1 | 7 |
-| All checks | 213 | 13,175 |
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 285, 221, 162 |
+| Twelve-port tests (`top-large.stream_fill` is the longest) | 9 | 407 |
+| Default tests | 66 | 1,592 |
+| Small-build tests | 6 | 46 |
+| Unit builds | 21 | 692 |
+| Unit runs | 22 | 389 |
+| Mutant rows | 67 | 1,182 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 89 |
+| Lint | 6 | 50 |
+| Proofs (`make formal`) | 17 | 332 |
+| Coverage report | 1 | 3 |
+| All checks | 221 | 5,449 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
