@@ -271,11 +271,12 @@ below.
   selection (about 21,500) and the guard hold (about 8,000) would all have
   to shrink. The eight fit products of the selection and the eight
   credit-based shapers were not changed.
-* CI's two-core time is not measured for this revision. ``.ci/run`` on a
-  clean clone with an empty home and no locale set took 12.2 minutes and
-  5,449 CPU seconds on all eight cores of an idle machine. The last
-  two-core run (``taskset -c 0,1 .ci/run``, 118.8 minutes and 13,679 CPU
-  seconds) was made on an older revision on a loaded machine, where the
+* CI misses its 30-minute aim on two cores. ``.ci/run`` on a clean clone
+  with an empty home and no locale set took 47.9 minutes and 5,693 CPU
+  seconds on two cores of an idle machine (``taskset -c 0,1 .ci/run``), and
+  12.2 minutes and 5,449 CPU seconds on all eight. The earlier two-core run
+  (118.8 minutes and 13,679 CPU seconds) was made on an older revision on a
+  loaded machine, where the
   first mutant rows of each unit also missed their unit's cache entries,
   because Python set ``LC_CTYPE`` for the rows and the cache hashes it. The
   Makefile now stops Python from doing so. The generated C++ of a top-level

@@ -173,11 +173,13 @@ eight cores of an otherwise idle machine (`make -j 8`), took 12.2 minutes
 (732 s with the package installs), and its 221 checks used 5,449 CPU
 seconds. 210 passed, none failed, and 11 were known failures or recorded
 equivalents. The mutant rows read their unit's cache entries (the compiler
-cache hit 1,913 of 2,599 compiles). No two-core run of this revision was
-made. Earlier runs on a loaded machine, with the mutant rows missing the
-cache, used 13,175 CPU seconds on six cores and took 118.8 minutes on two,
-and CPU seconds measured under such load are not comparable with these. The
-checks of the eight-core run took the CPU seconds below.
+cache hit 1,913 of 2,599 compiles). The same revision restricted to two
+cores (`taskset -c 0,1 .ci/run`, so `make -j 2`) took 47.9 minutes (2,873 s)
+with 5,693 CPU seconds, with the same verdicts. Earlier runs on a loaded
+machine, with the mutant rows missing the cache, used 13,175 CPU seconds on
+six cores and took 118.8 minutes on two, and CPU seconds measured under such
+load are not comparable with these. The checks of the eight-core run took
+the CPU seconds below.
 
 | Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
