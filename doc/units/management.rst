@@ -164,7 +164,7 @@ beats plus n cycles.
 ---------------------------
 
 The editor writes the CPU channel's words into a transmit FIFO of
-``TX_FIFO_DEPTH`` (32) words. The FIFO is kept in four one-port RAM banks of
+``CPU_TX_FIFO_DEPTH`` (32) words. The FIFO is kept in four one-port RAM banks of
 eight words (``arn_ram_1rw``), small enough for flops, and consecutive words
 go to consecutive banks. A write is never delayed, so a read from the bank
 being written waits one cycle. ``mgmt_bm_cpu_free``

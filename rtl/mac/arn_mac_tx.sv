@@ -5,7 +5,7 @@
 module arn_mac_tx
   import arn_pkg::*;
 #(
-  parameter  int FIFO_DEPTH  = TX_FIFO_DEPTH,
+  parameter  int FIFO_DEPTH  = PORT_TX_FIFO_DEPTH,
   parameter  int FRAME_W     = 6,
   parameter  int THRESHOLD_W = 5,
   localparam int CW          = $clog2(FIFO_DEPTH) + 1

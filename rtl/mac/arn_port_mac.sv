@@ -53,7 +53,7 @@ module arn_port_mac
   // (Buffer Manager, section 5.1), so 16 words hold line rate. The
   // preemptable channel adds the nine words of its queue, and its tag FIFO
   // covers the frames of both.
-  localparam int TX_DEPTH      = 16;
+  localparam int TX_DEPTH      = PORT_TX_FIFO_DEPTH;
   localparam int TX_QUEUE      = 9;
   localparam int TX_CW         = $clog2(TX_DEPTH) + 1;
   localparam int TX_TAG_DEPTH  = (TX_DEPTH + TX_QUEUE) / 2 + 4;

@@ -27,7 +27,7 @@ module arn_cpu_tx
   input  logic                m_axis_cpu_tready
 );
 
-  localparam int DEPTH      = TX_FIFO_DEPTH;
+  localparam int DEPTH      = CPU_TX_FIFO_DEPTH;
   localparam int PTR_W      = $clog2(DEPTH);
   localparam int RAM_BANKS  = 4;
   localparam int RAM_BANK_W = $clog2(RAM_BANKS);

@@ -339,7 +339,8 @@ package arn_pkg;
     word_data_t  data;
   } tx_word_t;
 
-  localparam int TX_FIFO_DEPTH = 32;                        // words, every transmit channel
+  localparam int PORT_TX_FIFO_DEPTH = 16;                   // words, each port channel
+  localparam int CPU_TX_FIFO_DEPTH  = 32;                   // words, CPU channel
 
   // ---------------------------------------------------------------------------
   // Register bus from management to every unit

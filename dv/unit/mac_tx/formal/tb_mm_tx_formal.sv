@@ -25,7 +25,7 @@ module tb_mm_tx_formal
   localparam int LEN_MIN     = 60;
   localparam int EXPRESS_MAX = 64;
   localparam int PMAC_MAX    = 128;                            // one cut at ADD_FRAG_SIZE 0
-  localparam int CW          = $clog2(TX_FIFO_DEPTH) + 1;
+  localparam int CW          = $clog2(PORT_TX_FIFO_DEPTH) + 1;
 
   localparam logic [7:0] END_EXPRESS    = 8'h01;              // last byte of a frame
   localparam logic [7:0] END_PMAC       = 8'h02;
@@ -118,7 +118,7 @@ module tb_mm_tx_formal
   logic [7:0]  xgmii_txc;
   logic [1:0][CW-1:0] fifo_level;
 
-  assign fifo_level = {CW'(TX_FIFO_DEPTH), CW'(TX_FIFO_DEPTH)};
+  assign fifo_level = {CW'(PORT_TX_FIFO_DEPTH), CW'(PORT_TX_FIFO_DEPTH)};
 
   // The data registers have no reset and are written before they are read,
   // so they start at 0 here.
