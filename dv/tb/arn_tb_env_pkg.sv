@@ -223,7 +223,8 @@ package arn_tb_env_pkg;
     longint       refused;
 
     // Copies whose frames completed this close together may leave in either order
-    longint       reorder_ps = 100_000;
+    localparam longint REORDER_DEFAULT_PS = 100_000;
+    longint       reorder_ps = REORDER_DEFAULT_PS;
 
     // A port or core reset may cut one frame on the wire
     bit           cut_allowed[NUM_DEST];

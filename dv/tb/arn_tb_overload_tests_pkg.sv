@@ -211,6 +211,11 @@ package arn_tb_overload_tests_pkg;
     localparam int FLOOD_FRAMES      = 18;
     localparam int BROADCAST_PERCENT = 40;
     localparam int MAX_SUM           = FLOOD_FRAMES * NUM_DEST;
+    // A frame completes when its last word leaves its 16-word receive FIFO,
+    // which waits for the other busy channels' words on the write path (up to
+    // 16 x 12 cycles at twelve ports). Completion order can therefore differ
+    // from the order of the last bytes by more than the default window.
+    localparam longint FLOOD_REORDER_PS  = 500_000;
 
     bit             preempt;
     arn_copy_ledger ledger;
@@ -414,10 +419,12 @@ package arn_tb_overload_tests_pkg;
 
       read_ingress(kept_before, lost_before);
       read_refusals(drops_before);
-      scoreboard.lossy = 1;
+      scoreboard.lossy      = 1;
+      scoreboard.reorder_ps = FLOOD_REORDER_PS;
       queue_flood();
       env.drain(1_000_000);
-      scoreboard.lossy = 0;
+      scoreboard.lossy      = 0;
+      scoreboard.reorder_ps = arn_scoreboard::REORDER_DEFAULT_PS;
 
       account(kept_before, lost_before, drops_before);
       for (int p = 0; p < NUM_PORTS; p++) begin
