@@ -14,7 +14,9 @@ module arn_bm_admission
   input  chan_t                                  fwd_bm_wr_chan,
   input  logic                                   psfp_bm_rec_valid,
   input  frame_record_t                          psfp_bm_rec,
-  input  class_mask_t [NUM_DEST-1:0]             qm_bm_copy_room,
+  input  class_mask_t [NUM_DEST-1:0]             qm_bm_reserved_map,
+  input  class_mask_t [NUM_DEST-1:0]             qm_bm_express_map,
+  input  logic        [NUM_COPY_FIFOS-1:0]       qm_bm_fifo_room,
   input  logic                                   frer_bm_refund_valid,
 
   // configuration
@@ -238,6 +240,8 @@ module arn_bm_admission
   frame_record_t  rec_s2;
   class_mask_t    class_hot_s2;
   port_mask_t     admit_s2;
+  port_mask_t     reserved_s2;
+  port_mask_t     express_s2;
   port_mask_t     refused_s2;
   cell_count_t    to_shared_s2 [NUM_DEST];
   port_mask_t     desc_to_shared_s2;
@@ -329,6 +333,9 @@ module arn_bm_admission
   queue_count_t  view       [2][NUM_DEST];
   port_mask_t    admit_v    [2];
   port_mask_t    admit;
+  copy_fifo_t    copy_fifo  [NUM_DEST];
+  port_mask_t    reserved_hit;
+  port_mask_t    express_hit;
 
   assign space_kept = (valid_s2 && shared_any_s2) ? space_minus_q : space_base_q;
 
@@ -341,6 +348,21 @@ module arn_bm_admission
   assign close_hold = rel_adm_closed_full
                    && (rel_adm_segment[rec_s1.channel]
                        || (valid_s2 && (rec_s2.channel == rec_s1.channel)));
+
+  // Copy FIFO, reserved before express, and the room of that FIFO alone
+  always_comb begin
+    for (int d = 0; d < NUM_DEST; d++) begin
+      reserved_hit[d] = ((qm_bm_reserved_map[d] & class_hot_s1) != '0);
+      express_hit[d]  = !reserved_hit[d] && ((qm_bm_express_map[d] & class_hot_s1) != '0);
+      if (reserved_hit[d]) begin
+        copy_fifo[d] = COPY_RESERVED;
+      end else if (express_hit[d]) begin
+        copy_fifo[d] = COPY_EXPRESS;
+      end else begin
+        copy_fifo[d] = COPY_BULK;
+      end
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < NUM_DEST; d++) begin
@@ -360,7 +382,7 @@ module arn_bm_admission
         end
       end
       want[d] = valid_s1 && !rec_s1.drop && rec_s1.lookup.dest_mask[d] && !close_hold
-             && ((qm_bm_copy_room[d] & class_hot_s1) != '0);
+             && qm_bm_fifo_room[copy_fifo[d]];
       same_queue[d] = valid_s2 && admit_s2[d] && ((class_hot_s2 & class_hot_s1) != '0);
       result[KEPT][d] = decide(want[d], rec_s1.cells, bound_s1, copies_s1, live_count[d],
                                cell_reserve[d], desc_reserve[d], space_kept);
@@ -513,6 +535,8 @@ module arn_bm_admission
       valid_s2           <= 1'b0;
       class_hot_s2       <= '0;
       admit_s2           <= '0;
+      reserved_s2        <= '0;
+      express_s2         <= '0;
       refused_s2         <= '0;
       desc_to_shared_s2  <= '0;
       shared_any_s2      <= 1'b0;
@@ -530,6 +554,8 @@ module arn_bm_admission
         v = refund;
         class_hot_s2       <= class_hot_s1;
         admit_s2           <= admit;
+        reserved_s2        <= admit & reserved_hit;
+        express_s2         <= admit & express_hit;
         refused_s2         <= rec_s1.drop ? '0 : (rec_s1.lookup.dest_mask & ~admit);
         shared_any_s2      <= |to_shared_any[v];
         desc_shared_any_s2 <= |desc_shared_mask[v];
@@ -634,8 +660,10 @@ module arn_bm_admission
   // Outputs
   // ---------------------------------------------------------------------------
   always_comb begin
-    bm_frer_frame            = rec_s2;
-    bm_frer_frame.admit_mask = admit_s2;
+    bm_frer_frame               = rec_s2;
+    bm_frer_frame.admit_mask    = admit_s2;
+    bm_frer_frame.reserved_mask = reserved_s2;
+    bm_frer_frame.express_mask  = express_s2;
   end
 
   assign bm_frer_frame_valid = valid_s2 && (admit_s2 != '0);

@@ -25,7 +25,9 @@ module arn_buffer_manager
   /* verilator lint_off UNUSEDSIGNAL */
   input  frame_record_t                      frer_bm_refund,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  class_mask_t [NUM_DEST-1:0]         qm_bm_copy_room,
+  input  class_mask_t [NUM_DEST-1:0]         qm_bm_reserved_map,
+  input  class_mask_t [NUM_DEST-1:0]         qm_bm_express_map,
+  input  logic        [NUM_COPY_FIFOS-1:0]   qm_bm_fifo_room,
   output queue_drop_stat_t                   bm_mgmt_drop_stat,
 
   // egress
@@ -209,7 +211,9 @@ module arn_buffer_manager
     .fwd_bm_wr_chan            (fwd_bm_wr_chan),
     .psfp_bm_rec_valid         (psfp_bm_rec_valid),
     .psfp_bm_rec               (psfp_bm_rec),
-    .qm_bm_copy_room           (qm_bm_copy_room),
+    .qm_bm_reserved_map        (qm_bm_reserved_map),
+    .qm_bm_express_map         (qm_bm_express_map),
+    .qm_bm_fifo_room           (qm_bm_fifo_room),
     .frer_bm_refund_valid      (frer_bm_refund_valid),
     .regs_adm_cell_reserve     (regs_adm_cell_reserve),
     .regs_adm_desc_reserve     (regs_adm_desc_reserve),

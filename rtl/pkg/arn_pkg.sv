@@ -282,6 +282,17 @@ package arn_pkg;
   } lookup_result_t;
 
   // ---------------------------------------------------------------------------
+  // Frame FIFO of a copy, chosen at queue admission
+  // ---------------------------------------------------------------------------
+  localparam int NUM_COPY_FIFOS = 3;
+
+  typedef enum logic [1:0] {
+    COPY_BULK     = 2'd0,
+    COPY_EXPRESS  = 2'd1,
+    COPY_RESERVED = 2'd2
+  } copy_fifo_t;
+
+  // ---------------------------------------------------------------------------
   // Frame completion record, one per frame
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -298,6 +309,8 @@ package arn_pkg;
     logic           ts_request;
     logic [7:0]     ts_tag;
     port_mask_t     admit_mask;                             // set by queue admission
+    port_mask_t     reserved_mask;                          // admitted, reserved FIFO
+    port_mask_t     express_mask;                           // admitted, express FIFO
   } frame_record_t;
 
   // ---------------------------------------------------------------------------

@@ -3,25 +3,27 @@
 // =============================================================================
 
 bind arn_queue_manager arn_qm_checker u_qm_checker (
-  .core_clk           (core_clk),
-  .core_rst_n         (core_rst_n),
-  .qm_init_done       (qm_init_done),
-  .frer_qm_frame_valid  (frer_qm_frame_valid),
-  .bm_qm_admit_mask   (frer_qm_frame.admit_mask),
-  .head_valid_q       (head_valid_q),
-  .count_q            (count_q),
-  .sch_qm_deq_valid   (sch_qm_deq_valid),
-  .sch_qm_deq_class   (sch_qm_deq_class),
-  .sch_qm_deq_pmac    (sch_qm_deq_pmac),
-  .sch_qm_deq_discard (sch_qm_deq_discard),
-  .qm_sch_deq_ready   (qm_sch_deq_ready),
-  .qm_bm_job_valid    (qm_bm_job_valid),
-  .enq_a_q            (enq_a_q),
-  .deq_a_q            (deq_a_q),
-  .enq_go             (enq_go),
-  .free_avail         (free_avail),
-  .fifo_overflow      (fifo_overflow),
-  .free_count         (free_count)
+  .core_clk            (core_clk),
+  .core_rst_n          (core_rst_n),
+  .qm_init_done        (qm_init_done),
+  .frer_qm_frame_valid (frer_qm_frame_valid),
+  .bm_qm_admit_mask    (frer_qm_frame.admit_mask),
+  .bm_qm_reserved_mask (frer_qm_frame.reserved_mask),
+  .bm_qm_express_mask  (frer_qm_frame.express_mask),
+  .head_valid_q        (head_valid_q),
+  .count_q             (count_q),
+  .sch_qm_deq_valid    (sch_qm_deq_valid),
+  .sch_qm_deq_class    (sch_qm_deq_class),
+  .sch_qm_deq_pmac     (sch_qm_deq_pmac),
+  .sch_qm_deq_discard  (sch_qm_deq_discard),
+  .qm_sch_deq_ready    (qm_sch_deq_ready),
+  .qm_bm_job_valid     (qm_bm_job_valid),
+  .enq_a_q             (enq_a_q),
+  .deq_a_q             (deq_a_q),
+  .enq_go              (enq_go),
+  .free_avail          (free_avail),
+  .fifo_overflow       (fifo_overflow),
+  .free_count          (free_count)
 );
 
 bind arn_qm_free_list arn_qm_free_list_checker u_free_list_checker (
@@ -36,4 +38,19 @@ bind arn_qm_free_list arn_qm_free_list_checker u_free_list_checker (
   .stack_ptr_q     (stack_ptr_q),
   .fresh_q         (fresh_q),
   .free_regs_count (free_regs_count)
+);
+
+bind arn_qm_frame_fifo arn_fifo_checker #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH),
+  .LW    (LW)
+) u_fifo_checker (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .wr_valid (wr_valid),
+  .wr_ready (wr_ready),
+  .rd_valid (rd_valid),
+  .rd_ready (rd_ready),
+  .rd_data  (rd_data),
+  .level    (level)
 );

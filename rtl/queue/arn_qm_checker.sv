@@ -11,6 +11,8 @@ module arn_qm_checker
   input logic                                        qm_init_done,
   input logic                                        frer_qm_frame_valid,
   input port_mask_t                                  bm_qm_admit_mask,
+  input port_mask_t                                  bm_qm_reserved_mask,
+  input port_mask_t                                  bm_qm_express_mask,
   input logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] head_valid_q,
   input desc_count_t [NUM_DEST-1:0][NUM_CLASSES-1:0] count_q,
   input logic        [NUM_DEST-1:0]                  sch_qm_deq_valid,
@@ -112,6 +114,13 @@ module arn_qm_checker
   a_frame_has_copy :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     frer_qm_frame_valid |-> bm_qm_admit_mask != '0);
+
+  a_fifo_masks_in_admit :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    frer_qm_frame_valid |-> ((bm_qm_reserved_mask & bm_qm_express_mask) == '0)
+                            && ((bm_qm_reserved_mask & ~bm_qm_admit_mask) == '0)
+                            && ((bm_qm_express_mask & ~bm_qm_admit_mask) == '0))
+  else $error("reserved and express copies overlap or were not admitted");
 
   a_no_fifo_overflow :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

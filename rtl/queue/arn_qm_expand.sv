@@ -6,108 +6,95 @@ module arn_qm_expand
   import arn_pkg::*;
   import arn_qm_pkg::*;
 (
-  input  logic                              core_clk,
-  input  logic                              core_rst_n,
+  input  logic                                          core_clk,
+  input  logic                                          core_rst_n,
 
   // admitted frames
-  input  logic                              frer_qm_frame_valid,
+  input  logic                                          frer_qm_frame_valid,
   // The channel, cell count, error and policing fields are not queued.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  frame_record_t                     frer_qm_frame,
+  input  frame_record_t                                 frer_qm_frame,
   /* verilator lint_on UNUSEDSIGNAL */
-  output class_mask_t [NUM_DEST-1:0]        qm_bm_copy_room,
+
+  // copy FIFO choice and room, to admission
+  output class_mask_t [NUM_DEST-1:0]                    qm_bm_reserved_map,
+  output class_mask_t [NUM_DEST-1:0]                    qm_bm_express_map,
+  output logic        [NUM_COPY_FIFOS-1:0]              qm_bm_fifo_room,
 
   // configuration and status
-  input  class_mask_t                       regs_exp_priority_mask,
-  input  class_mask_t [NUM_DEST-1:0]        sch_qm_pmac_mask,
-  output logic [1:0][FRAME_LEVEL_W-1:0]     exp_regs_level,
-  output logic                              exp_regs_overflow,
+  input  class_mask_t                                   regs_exp_priority_mask,
+  input  class_mask_t [NUM_DEST-1:0]                    sch_qm_pmac_mask,
+  output logic [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0]  exp_regs_level,
+  output logic                                          exp_regs_overflow,
 
   // copies to the linker
-  output logic                              exp_link_copy_valid_e,
-  output qm_copy_t                          exp_link_copy_e,
-  input  logic                              link_exp_copy_take
+  output logic                                          exp_link_copy_valid_e,
+  output qm_copy_t                                      exp_link_copy_e,
+  input  logic                                          link_exp_copy_take
 );
 
-  localparam int PRIO          = 0;
-  localparam int BULK          = 1;
-  localparam int SETTLE_CYCLES = ROOM_MARGIN - 1;             // room to frame, at most
-  localparam int SETTLE_W      = $clog2(SETTLE_CYCLES + 1);
-
-  localparam class_mask_t [NUM_DEST-1:0] PRIORITY_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
+  localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t [NUM_DEST-1:0]      map_request;
-  class_mask_t [NUM_DEST-1:0]      map_request_q;
-  class_mask_t [NUM_DEST-1:0]      map_q;
-  logic       [SETTLE_W-1:0]       settle_q;
-  logic                            settling;
+  class_mask_t [NUM_DEST-1:0]                   express_map;
+  class_mask_t [NUM_DEST-1:0]                   reserved_map_q;
+  class_mask_t [NUM_DEST-1:0]                   express_map_q;
 
-  qm_frame_t                       frame_in;
-  port_mask_t                      frame_priority;
-  port_mask_t [1:0]                fifo_wr_mask;
-  qm_frame_t  [1:0]                fifo_wr_data;
-  logic       [1:0]                fifo_wr_valid;
-  logic       [1:0]                fifo_wr_ready;
-  logic       [1:0]                fifo_rd_valid;
-  logic       [1:0]                fifo_rd_ready;
-  qm_frame_t  [1:0]                fifo_rd_data;
-  logic       [1:0][FRAME_LEVEL_W-1:0] fifo_level;
-  logic       [1:0]                fifo_room;
+  qm_frame_t                                    frame_in;
+  port_mask_t  [NUM_COPY_FIFOS-1:0]             fifo_wr_mask;
+  qm_frame_t   [NUM_COPY_FIFOS-1:0]             fifo_wr_data;
+  logic        [NUM_COPY_FIFOS-1:0]             fifo_wr_valid;
+  logic        [NUM_COPY_FIFOS-1:0]             fifo_wr_ready;
+  logic        [NUM_COPY_FIFOS-1:0]             fifo_rd_valid;
+  logic        [NUM_COPY_FIFOS-1:0]             fifo_rd_ready;
+  qm_frame_t   [NUM_COPY_FIFOS-1:0]             fifo_rd_data;
+  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_level;
 
-  port_mask_t [1:0]                issued_mask_q;
-  logic                            pick_fifo;
-  qm_frame_t                       pick_frame;
-  port_mask_t                      pick_remaining;
-  port_mask_t                      pick_onehot;
-  port_t                           pick_port;
-  logic                            pick_last;
-  logic                            pick_valid;
-  logic                            load_e;
-  qm_copy_t                        copy_next;
-  vlan_action_t                    vlan_next;
-  rtag_action_t                    rtag_next;
+  port_mask_t  [NUM_COPY_FIFOS-1:0]             issued_mask_q;
+  copy_fifo_t                                   pick_fifo;
+  qm_frame_t                                    pick_frame;
+  port_mask_t                                   pick_remaining;
+  port_mask_t                                   pick_onehot;
+  port_t                                        pick_port;
+  logic                                         pick_last;
+  logic                                         pick_valid;
+  logic                                         load_e;
+  qm_copy_t                                     copy_next;
+  vlan_action_t                                 vlan_next;
+  rtag_action_t                                 rtag_next;
 
   // ---------------------------------------------------------------------------
-  // Priority copies
+  // Class maps for admission
   // ---------------------------------------------------------------------------
-  // A copy is a priority copy when its class is in PRIORITY_MASK, or when it
-  // is express at a port whose PMAC_MASK is not 0.
+  // A class of PRIORITY_MASK is reserved at every port. The other classes
+  // are express at a port whose PMAC_MASK is not 0 and leaves them clear.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
-      map_request[p] = regs_exp_priority_mask
-                     | ((sch_qm_pmac_mask[p] != '0) ? ~sch_qm_pmac_mask[p] : '0);
+      express_map[p] = (sch_qm_pmac_mask[p] != '0)
+                     ? ~(sch_qm_pmac_mask[p] | regs_exp_priority_mask) : '0;
     end
   end
-
-  // A changed map is taken only after the room of both FIFOs has been shown
-  // for SETTLE_CYCLES cycles, so every frame finds an entry in the FIFOs whose
-  // room its copies were admitted on.
-  assign settling = (settle_q != '0);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      map_request_q <= PRIORITY_MAP_RESET;
-      map_q         <= PRIORITY_MAP_RESET;
-      settle_q      <= '0;
+      reserved_map_q <= RESERVED_MAP_RESET;
+      express_map_q  <= '0;
     end else begin
-      map_request_q <= map_request;
-      if (settle_q == SETTLE_W'(SETTLE_CYCLES)) begin
-        map_q    <= map_request_q;
-        settle_q <= '0;
-      end else if (settling || (map_request_q != map_q)) begin
-        settle_q <= settle_q + 1'b1;
-      end
+      reserved_map_q <= {NUM_DEST{regs_exp_priority_mask}};
+      express_map_q  <= express_map;
     end
   end
+
+  assign qm_bm_reserved_map = reserved_map_q;
+  assign qm_bm_express_map  = express_map_q;
 
   // ---------------------------------------------------------------------------
   // Frame FIFOs
   // ---------------------------------------------------------------------------
   always_comb begin
-    frame_in               = '0;
+    frame_in                 = '0;
     frame_in.head            = frer_qm_frame.head;
     frame_in.length          = frer_qm_frame.length;
     frame_in.tclass          = frer_qm_frame.lookup.tclass;
@@ -129,27 +116,23 @@ module arn_qm_expand
     frame_in.multicast       = ((frer_qm_frame.admit_mask & (frer_qm_frame.admit_mask - 1'b1)) != '0);
   end
 
-  // A frame with copies of both kinds is written to both FIFOs, each entry
-  // with its own copies.
-  always_comb begin
-    for (int p = 0; p < NUM_DEST; p++) begin
-      frame_priority[p] = map_q[p][frer_qm_frame.lookup.tclass];
-    end
-  end
-
-  assign fifo_wr_mask[PRIO] = frer_qm_frame.admit_mask & frame_priority;
-  assign fifo_wr_mask[BULK] = frer_qm_frame.admit_mask & ~frame_priority;
+  // Admission chose the FIFO of every copy, so the record's masks alone
+  // place the frame.
+  assign fifo_wr_mask[COPY_RESERVED] = frer_qm_frame.reserved_mask;
+  assign fifo_wr_mask[COPY_EXPRESS]  = frer_qm_frame.express_mask;
+  assign fifo_wr_mask[COPY_BULK]     = frer_qm_frame.admit_mask
+                                     & ~(frer_qm_frame.reserved_mask | frer_qm_frame.express_mask);
 
   always_comb begin
-    for (int f = 0; f < 2; f++) begin
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
       fifo_wr_data[f]            = frame_in;
       fifo_wr_data[f].admit_mask = fifo_wr_mask[f];
       fifo_wr_valid[f]           = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
     end
   end
 
-  for (genvar f = 0; f < 2; f++) begin : g_fifo
-    arn_fifo #(
+  for (genvar f = 0; f < NUM_COPY_FIFOS; f++) begin : g_fifo
+    arn_qm_frame_fifo #(
       .WIDTH ($bits(qm_frame_t)),
       .DEPTH (FRAME_FIFO_DEPTH),
       .LW    (FRAME_LEVEL_W)
@@ -165,34 +148,28 @@ module arn_qm_expand
       .level    (fifo_level[f])
     );
 
-    assign fifo_room[f] = (fifo_level[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
+    assign qm_bm_fifo_room[f] = (fifo_level[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
   end
 
   assign exp_regs_level    = fifo_level;
   assign exp_regs_overflow = |(fifo_wr_valid & ~fifo_wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Copy room
+  // Copy pick, reserved then express then bulk
   // ---------------------------------------------------------------------------
+  // Every FIFO is checked every cycle, so a copy of an earlier FIFO
+  // overtakes a frame of a later one that is half expanded.
   always_comb begin
-    for (int p = 0; p < NUM_DEST; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (settling) begin
-          qm_bm_copy_room[p][c] = fifo_room[PRIO] && fifo_room[BULK];
-        end else begin
-          qm_bm_copy_room[p][c] = map_q[p][c] ? fifo_room[PRIO] : fifo_room[BULK];
-        end
-      end
+    if (fifo_rd_valid[COPY_RESERVED]) begin
+      pick_fifo = COPY_RESERVED;
+    end else if (fifo_rd_valid[COPY_EXPRESS]) begin
+      pick_fifo = COPY_EXPRESS;
+    end else begin
+      pick_fifo = COPY_BULK;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Copy pick, priority FIFO first
-  // ---------------------------------------------------------------------------
-  // The priority FIFO is checked every cycle, so a priority copy overtakes a
-  // bulk frame that is half expanded.
-  assign pick_fifo      = fifo_rd_valid[PRIO] ? 1'b0 : 1'b1;
-  assign pick_valid     = fifo_rd_valid[PRIO] || fifo_rd_valid[BULK];
+  assign pick_valid     = (fifo_rd_valid != '0);
   assign pick_frame     = fifo_rd_data[pick_fifo];
   assign pick_remaining = pick_frame.admit_mask & ~issued_mask_q[pick_fifo];
   assign pick_onehot    = pick_remaining & (~pick_remaining + 1'b1);

@@ -13,7 +13,9 @@ module arn_queue_manager
   // admitted frames
   input  logic                                        frer_qm_frame_valid,
   input  frame_record_t                               frer_qm_frame,
-  output class_mask_t [NUM_DEST-1:0]                  qm_bm_copy_room,
+  output class_mask_t [NUM_DEST-1:0]                  qm_bm_reserved_map,
+  output class_mask_t [NUM_DEST-1:0]                  qm_bm_express_map,
+  output logic        [NUM_COPY_FIFOS-1:0]            qm_bm_fifo_room,
 
   // head state and dequeue requests
   output logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid,
@@ -59,8 +61,8 @@ module arn_queue_manager
   // configuration and status
   class_mask_t                                 priority_mask_q;
   logic        [1:0]                           errors_q;
-  logic        [1:0][FRAME_LEVEL_W-1:0]        fifo_level;
-  logic        [1:0][FRAME_LEVEL_W-1:0]        fifo_peak_q;
+  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_level;
+  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_peak_q;
   logic                                        fifo_overflow;
   desc_count_t                                 free_count;
 
@@ -156,7 +158,9 @@ module arn_queue_manager
     .core_rst_n             (core_rst_n),
     .frer_qm_frame_valid    (frer_qm_frame_valid),
     .frer_qm_frame          (frer_qm_frame),
-    .qm_bm_copy_room        (qm_bm_copy_room),
+    .qm_bm_reserved_map     (qm_bm_reserved_map),
+    .qm_bm_express_map      (qm_bm_express_map),
+    .qm_bm_fifo_room        (qm_bm_fifo_room),
     .regs_exp_priority_mask (priority_mask_q),
     .sch_qm_pmac_mask       (sch_qm_pmac_mask),
     .exp_regs_level         (fifo_level),
@@ -468,11 +472,13 @@ module arn_queue_manager
           reg_error = mgmt_qm_req.write;
         end
         REG_FIFO_LEVEL: begin
-          reg_rdata = {16'h0, 8'(fifo_level[1]), 8'(fifo_level[0])};
+          reg_rdata = {8'h0, 8'(fifo_level[COPY_EXPRESS]), 8'(fifo_level[COPY_BULK]),
+                       8'(fifo_level[COPY_RESERVED])};
           reg_error = mgmt_qm_req.write;
         end
         REG_FIFO_PEAK: begin
-          reg_rdata = {16'h0, 8'(fifo_peak_q[1]), 8'(fifo_peak_q[0])};
+          reg_rdata = {8'h0, 8'(fifo_peak_q[COPY_EXPRESS]), 8'(fifo_peak_q[COPY_BULK]),
+                       8'(fifo_peak_q[COPY_RESERVED])};
         end
         REG_PARAMS: begin
           reg_rdata = {8'h0, 8'(NUM_QUEUES), 8'(TS_DEPTH), 8'(FRAME_FIFO_DEPTH)};
@@ -505,7 +511,7 @@ module arn_queue_manager
             && mgmt_qm_req.wdata[ERR_TS_LOST]));
 
       // peaks restart from the present level when written
-      for (int f = 0; f < 2; f++) begin
+      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
         if ((reg_write && (reg_addr == REG_FIFO_PEAK)) || (fifo_level[f] > fifo_peak_q[f])) begin
           fifo_peak_q[f] <= fifo_level[f];
         end

@@ -113,7 +113,9 @@ module arn_switch
   chan_word_t                                fwd_bm_wr_word;
   cell_addr_t                                bm_fwd_wr_cell;
   logic                                      bm_fwd_wr_cut;
-  class_mask_t [NUM_DEST-1:0]                qm_bm_copy_room;
+  class_mask_t [NUM_DEST-1:0]                qm_bm_reserved_map;
+  class_mask_t [NUM_DEST-1:0]                qm_bm_express_map;
+  logic        [NUM_COPY_FIFOS-1:0]          qm_bm_fifo_room;
 
   // completion pipeline
   gate_query_t                               fwd_psfp_gate_query;
@@ -345,7 +347,9 @@ module arn_switch
     .bm_frer_frame        (bm_frer_frame),
     .frer_bm_refund_valid (frer_bm_refund_valid),
     .frer_bm_refund       (frer_bm_refund),
-    .qm_bm_copy_room      (qm_bm_copy_room),
+    .qm_bm_reserved_map   (qm_bm_reserved_map),
+    .qm_bm_express_map    (qm_bm_express_map),
+    .qm_bm_fifo_room      (qm_bm_fifo_room),
     .bm_mgmt_drop_stat    (bm_mgmt_drop_stat),
     .qm_bm_job_valid      (qm_bm_job_valid),
     .qm_bm_job            (qm_bm_job),
@@ -388,7 +392,9 @@ module arn_switch
     .qm_init_done           (qm_init_done),
     .frer_qm_frame_valid    (frer_qm_frame_valid),
     .frer_qm_frame          (frer_qm_frame),
-    .qm_bm_copy_room        (qm_bm_copy_room),
+    .qm_bm_reserved_map     (qm_bm_reserved_map),
+    .qm_bm_express_map      (qm_bm_express_map),
+    .qm_bm_fifo_room        (qm_bm_fifo_room),
     .qm_sch_head_valid      (qm_sch_head_valid),
     .qm_sch_head_len        (qm_sch_head_len),
     .sch_qm_deq_valid       (sch_qm_deq_valid),
