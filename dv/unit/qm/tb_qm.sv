@@ -15,7 +15,8 @@ module tb_qm;
   localparam int TS_DEPTH      = 64;
   localparam int ROOM_MARGIN   = 4;
   localparam int FIFO_DEPTH    = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
-  localparam int LINK_LIMIT    = 6;                            // priority copy, cycles to its head
+  localparam int LINK_LIMIT    = 6;                            // reserved or express copy, cycles to its head
+  localparam int ROOM_LEVEL    = FIFO_DEPTH - ROOM_MARGIN;     // highest level with room
   localparam int MIN_DATA      = 60;                           // padded length before the FCS
 
   localparam logic [15:0] REG_PRIORITY   = 16'h0000;
@@ -48,7 +49,9 @@ module tb_qm;
   logic                                        qm_init_done;
   logic                                        frer_qm_frame_valid;
   frame_record_t                               frer_qm_frame;
-  class_mask_t [NUM_DEST-1:0]                  qm_bm_copy_room;
+  class_mask_t [NUM_DEST-1:0]                  qm_bm_reserved_map;
+  class_mask_t [NUM_DEST-1:0]                  qm_bm_express_map;
+  logic        [NUM_COPY_FIFOS-1:0]            qm_bm_fifo_room;
   class_mask_t [NUM_DEST-1:0]                  sch_qm_pmac_mask;
   logic        [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_valid;
   frame_len_t  [NUM_DEST-1:0][NUM_CLASSES-1:0] qm_sch_head_len;
@@ -68,9 +71,11 @@ module tb_qm;
     .core_clk               (clk),
     .core_rst_n             (rst_n),
     .qm_init_done           (qm_init_done),
-    .frer_qm_frame_valid      (frer_qm_frame_valid),
-    .frer_qm_frame            (frer_qm_frame),
-    .qm_bm_copy_room        (qm_bm_copy_room),
+    .frer_qm_frame_valid    (frer_qm_frame_valid),
+    .frer_qm_frame          (frer_qm_frame),
+    .qm_bm_reserved_map     (qm_bm_reserved_map),
+    .qm_bm_express_map      (qm_bm_express_map),
+    .qm_bm_fifo_room        (qm_bm_fifo_room),
     .qm_sch_head_valid      (qm_sch_head_valid),
     .qm_sch_head_len        (qm_sch_head_len),
     .sch_qm_deq_valid       (sch_qm_deq_valid),
@@ -185,6 +190,23 @@ module tb_qm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Copy FIFO rule, the bench's own copy
+  // ---------------------------------------------------------------------------
+  class_mask_t                priority_mask_model;
+  class_mask_t [NUM_DEST-1:0] pmac_seen;
+  class_mask_t                priority_seen;
+  int                         rule_quiet;                      // cycles since the rule changed
+  bit                         rule_changed;
+  longint                     copies_refused [NUM_COPY_FIFOS];
+  longint                     map_checks;
+
+  function automatic copy_fifo_t fifo_of(int port, int tclass);
+    if (priority_mask_model[tclass]) return COPY_RESERVED;
+    if ((sch_qm_pmac_mask[port] != '0) && !sch_qm_pmac_mask[port][tclass]) return COPY_EXPRESS;
+    return COPY_BULK;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Frame source, after the admission delay
   // ---------------------------------------------------------------------------
   frame_record_t pend_rec   [ADMIT_DELAY];
@@ -294,6 +316,31 @@ module tb_qm;
               end
             end
           end
+        end
+      end
+
+      // class maps against the bench's rule, once a change has settled
+      rule_changed = (sch_qm_pmac_mask != pmac_seen) || (priority_mask_model != priority_seen)
+                     || (mgmt_qm_req.valid && mgmt_qm_req.write);
+      rule_quiet    <= rule_changed ? 0 : rule_quiet + 1;
+      pmac_seen     <= sch_qm_pmac_mask;
+      priority_seen <= priority_mask_model;
+      if (!rule_changed && (rule_quiet >= 3)) begin
+        for (int p = 0; p < NUM_DEST; p++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (qm_bm_reserved_map[p][c] != (fifo_of(p, c) == COPY_RESERVED)
+                || qm_bm_express_map[p][c] != (fifo_of(p, c) == COPY_EXPRESS)) begin
+              fail($sformatf("class map of port %0d class %0d disagrees with the rule", p, c));
+            end
+          end
+        end
+        map_checks++;
+      end
+
+      // room of every FIFO from its own level
+      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+        if (qm_bm_fifo_room[f] != (int'(dut.fifo_level[f]) <= ROOM_LEVEL)) begin
+          fail($sformatf("room of FIFO %0d with %0d frames held", f, dut.fifo_level[f]));
         end
       end
 
@@ -414,12 +461,25 @@ module tb_qm;
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
-  // Offer one frame this cycle with the copies that have room, as admission
-  // would. Stimulus changes at the falling edge, the design samples at the
-  // rising one.
+  // Offer one frame this cycle with the copies whose FIFO has room, as
+  // admission would, each copy placed by the bench's rule. Stimulus changes
+  // at the falling edge, the design samples at the rising one.
   task automatic offer(frame_record_t rec);
+    rec.reserved_mask = '0;
+    rec.express_mask  = '0;
     for (int p = 0; p < NUM_DEST; p++) begin
-      if (!qm_bm_copy_room[p][rec.lookup.tclass]) rec.admit_mask[p] = 1'b0;
+      if (rec.admit_mask[p]) begin
+        copy_fifo_t f;
+        f = fifo_of(p, int'(rec.lookup.tclass));
+        if (!qm_bm_fifo_room[f]) begin
+          rec.admit_mask[p] = 1'b0;
+          copies_refused[f]++;
+        end else if (f == COPY_RESERVED) begin
+          rec.reserved_mask[p] = 1'b1;
+        end else if (f == COPY_EXPRESS) begin
+          rec.express_mask[p] = 1'b1;
+        end
+      end
     end
     next_valid = (rec.admit_mask != '0);
     next_rec   = rec;
@@ -465,9 +525,14 @@ module tb_qm;
     if (!e) fail("window offset past the last queue answered without error");
     reg_access(1'b1, REG_FREE_DESC, 32'h5, d, e);
     if (!e) fail("write to a read-only register answered without error");
+    priority_mask_model = 8'hE0;
     reg_access(1'b1, REG_PRIORITY, 32'h0000_00E0, d, e);
     reg_read_expect(REG_PRIORITY, 32'h0000_00E0, 32'hFF);
+    idle(6);
+    priority_mask_model = 8'hC0;
     reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
+    idle(6);
+    if (map_checks == 0) fail("class maps never checked");
     $display("case registers: done");
   endtask
 
@@ -568,8 +633,8 @@ module tb_qm;
     end
   endtask
 
-  // The bulk FIFO is filled with broadcast frames until its room flag falls,
-  // then one priority unicast frame must reach its queue head at once.
+  // The bulk FIFO is filled with broadcast frames until its room falls,
+  // then one reserved unicast frame must reach its queue head at once.
   task automatic case_room_and_priority();
     logic [31:0] d;
     logic        e;
@@ -585,48 +650,41 @@ module tb_qm;
     bcast   = '1;
     bcast[0] = 1'b0;
     saw_low = 1'b0;
+    if (fifo_of(target, 1) != COPY_BULK || fifo_of(target, 7) != COPY_RESERVED) begin
+      fail("room case configuration");
+    end
     for (int i = 0; i < 4 * FIFO_DEPTH; i++) begin
       offer(make_frame(1, bcast));
-      if (!qm_bm_copy_room[target][1]) saw_low = 1'b1;
-      // room of a class and the level of its FIFO agree
-      bulk_level = int'(dut.fifo_level[1]);
-      if (qm_bm_copy_room[target][1] != (bulk_level <= FIFO_DEPTH - ROOM_MARGIN)) fail("bulk room flag");
-      if (!qm_bm_copy_room[target][7]) fail("priority room fell with bulk traffic");
+      if (!qm_bm_fifo_room[COPY_BULK]) saw_low = 1'b1;
+      if (!qm_bm_fifo_room[COPY_RESERVED] || !qm_bm_fifo_room[COPY_EXPRESS]) begin
+        fail("reserved or express room fell with bulk traffic");
+      end
     end
     if (!saw_low) fail("bulk room never fell");
 
-    // the priority copy overtakes the queued broadcast copies
+    // the reserved copy overtakes the queued broadcast copies
     single  = '0;
     single[target] = 1'b1;
-    bulk_level = int'(dut.fifo_level[1]);
+    bulk_level = int'(dut.fifo_level[COPY_BULK]);
     offer(make_frame(7, single));
     waited = 0;
     while (!qm_sch_head_valid[target][7]) begin
       @(negedge clk);
       waited++;
-      if (waited > 200) fail("priority copy never linked");
+      if (waited > 200) fail("reserved copy never linked");
     end
-    $display("case priority: %0d bulk frames (%0d copies) queued, priority copy at its head %0d cycles after delivery",
+    $display("case priority: %0d bulk frames (%0d copies) queued, reserved copy at its head %0d cycles after delivery",
              bulk_level, bulk_level * popcount(bcast), waited - ADMIT_DELAY);
-    if (waited - ADMIT_DELAY > LINK_LIMIT) fail("priority copy waited behind bulk copies");
+    if (waited - ADMIT_DELAY > LINK_LIMIT) fail("reserved copy waited behind bulk copies");
 
     reg_access(1'b0, REG_FIFO_PEAK, '0, d, e);
-    if (int'(d[15:8]) < FIFO_DEPTH - ROOM_MARGIN) fail("bulk FIFO peak below the room threshold");
+    if (int'(d[15:8]) < ROOM_LEVEL) fail("bulk FIFO peak below the room threshold");
     $display("case room: bulk FIFO peak %0d of %0d entries", d[15:8], FIFO_DEPTH);
     drain();
-    if (!qm_bm_copy_room[target][1]) fail("bulk room did not return");
+    if (!qm_bm_fifo_room[COPY_BULK]) fail("bulk room did not return");
     reg_access(1'b1, REG_FIFO_PEAK, '0, d, e);
-    reg_read_expect(REG_FIFO_PEAK, 32'h0, 32'hFFFF);
+    reg_read_expect(REG_FIFO_PEAK, 32'h0, 32'hFF_FFFF);
   endtask
-
-  // Expansion order from the specification: a copy is a priority copy when
-  // its class is in PRIORITY_MASK or it is express at a port that preempts.
-  class_mask_t priority_mask_model;
-
-  function automatic bit priority_copy(int port, int tclass);
-    return priority_mask_model[tclass]
-        || ((sch_qm_pmac_mask[port] != '0) && !sch_qm_pmac_mask[port][tclass]);
-  endfunction
 
   // Cycles from the offer of a frame to its copy showing at a queue head
   task automatic link_wait(int port, int tclass, int limit, output int waited);
@@ -670,12 +728,14 @@ module tb_qm;
         rec = make_frame($urandom_range(3), bcast);
         rec.ingress_port = port_t'(i);
         for (int p = 0; p < NUM_DEST; p++) begin
-          if (bcast[p] && priority_copy(p, int'(rec.lookup.tclass))) fail("broadcast copy is not bulk");
+          if (bcast[p] && fifo_of(p, int'(rec.lookup.tclass)) != COPY_BULK) begin
+            fail("broadcast copy is not bulk");
+          end
           bulk_copies += int'(bcast[p]);
         end
         offer(rec);
       end
-      if (!priority_copy(EXPRESS_PORT, tclass)) fail("express copy is not a priority copy");
+      if (fifo_of(EXPRESS_PORT, tclass) != COPY_EXPRESS) fail("express unicast is not an express copy");
       rec = make_frame(tclass, port_mask_t'(1) << EXPRESS_PORT);
       rec.ingress_port = port_t'(SOURCE_PORT);
       // at most one bulk copy is linked a cycle
@@ -706,7 +766,7 @@ module tb_qm;
       bcast[LOW_PORT]   = 1'b0;
       rec = make_frame(0, bcast);
       for (int p = 0; p < NUM_DEST; p++) begin
-        if (bcast[p] && priority_copy(p, 0)) fail("broadcast copy is not bulk");
+        if (bcast[p] && fifo_of(p, 0) != COPY_BULK) fail("broadcast copy is not bulk");
         bulk_copies += int'(bcast[p]);
       end
       offer(rec);
@@ -716,8 +776,8 @@ module tb_qm;
     split[BULK_PORT]    = 1'b1;
     split[SPLIT_PORT]   = 1'b1;
     split[LOW_PORT]     = 1'b1;
-    if (!priority_copy(EXPRESS_PORT, 4) || !priority_copy(LOW_PORT, 4)
-        || priority_copy(BULK_PORT, 4) || priority_copy(SPLIT_PORT, 4)) begin
+    if (fifo_of(EXPRESS_PORT, 4) != COPY_EXPRESS || fifo_of(LOW_PORT, 4) != COPY_EXPRESS
+        || fifo_of(BULK_PORT, 4) != COPY_BULK || fifo_of(SPLIT_PORT, 4) != COPY_BULK) begin
       fail("split frame configuration");
     end
     pending = bulk_copies - (int'(cycle) - burst_start);
@@ -737,10 +797,188 @@ module tb_qm;
     idle(8);
   endtask
 
+  // Frames on their way to the FIFO of one kind, not yet in its level
+  function automatic int in_flight(copy_fifo_t f);
+    int n = 0;
+    for (int i = 0; i < ADMIT_DELAY; i++) begin
+      if (pend_valid[i] && (fifo_mask(pend_rec[i], f) != '0)) n++;
+    end
+    if (frer_qm_frame_valid && (fifo_mask(frer_qm_frame, f) != '0)) n++;
+    return n;
+  endfunction
+
+  function automatic port_mask_t fifo_mask(frame_record_t rec, copy_fifo_t f);
+    case (f)
+      COPY_RESERVED: return rec.reserved_mask;
+      COPY_EXPRESS:  return rec.express_mask;
+      default:       return rec.admit_mask & ~(rec.reserved_mask | rec.express_mask);
+    endcase
+  endfunction
+
+  // Express broadcasts flood the express FIFO while reserved unicasts keep
+  // coming. No reserved copy may be refused, and a reserved copy offered
+  // with the express FIFO past its room reaches its queue head at once.
+  task automatic case_express_flood();
+    localparam int SOURCE_PORT   = 0;
+    localparam int RESERVED_PORT = 2;
+    localparam int TARGET_PORT   = 3;
+    port_mask_t  bcast;
+    port_mask_t  single;
+    logic [31:0] d;
+    logic        e;
+    longint      reserved_refused;
+    int          reserved_offered;
+    int          low_cycles;
+    int          express_level;
+    int          waited;
+
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    for (int p = 1; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h0F;
+    idle(8);
+    bcast = '1;
+    bcast[SOURCE_PORT] = 1'b0;
+    bcast[CPU_PORT]    = 1'b0;
+    single = port_mask_t'(1) << RESERVED_PORT;
+    reserved_refused = copies_refused[COPY_RESERVED];
+    reserved_offered = 0;
+    low_cycles       = 0;
+    for (int i = 0; i < 6 * FIFO_DEPTH; i++) begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (bcast[p] && fifo_of(p, 4 + i % 2) != COPY_EXPRESS) fail("flood copy is not an express copy");
+      end
+      offer(make_frame(4 + i % 2, bcast));
+      if (!qm_bm_fifo_room[COPY_EXPRESS]) low_cycles++;
+      if (i % 4 == 3) begin
+        if (fifo_of(RESERVED_PORT, 6) != COPY_RESERVED) fail("class 6 copy is not a reserved copy");
+        offer(make_frame(6, single));
+        reserved_offered++;
+      end
+    end
+    if (low_cycles == 0) fail("express room never fell");
+    if (copies_refused[COPY_RESERVED] != reserved_refused) begin
+      fail($sformatf("%0d reserved copies refused during an express flood",
+                     copies_refused[COPY_RESERVED] - reserved_refused));
+    end
+
+    // a reserved copy behind the full express FIFO
+    while (qm_bm_fifo_room[COPY_EXPRESS]) offer(make_frame(4, bcast));
+    express_level = int'(dut.fifo_level[COPY_EXPRESS]);
+    if (qm_sch_head_valid[TARGET_PORT][7]) fail("target queue not empty");
+    offer(make_frame(7, port_mask_t'(1) << TARGET_PORT));
+    link_wait(TARGET_PORT, 7, 400, waited);
+    $display("case express flood: %0d reserved frames offered, none refused, express room low %0d cycles",
+             reserved_offered, low_cycles);
+    $display("case express flood: %0d express frames (%0d copies) held, reserved copy at its head %0d cycles after delivery",
+             express_level, express_level * popcount(bcast), waited);
+    if (waited > LINK_LIMIT) fail("reserved copy waited behind express copies");
+    reg_access(1'b0, REG_FIFO_PEAK, '0, d, e);
+    if (int'(d[23:16]) < ROOM_LEVEL || int'(d[23:16]) > FIFO_DEPTH) begin
+      fail($sformatf("express FIFO peak %0d", d[23:16]));
+    end
+    drain();
+    sch_qm_pmac_mask = '0;
+    reg_access(1'b1, REG_FIFO_PEAK, '0, d, e);
+    idle(8);
+  endtask
+
+  // Every FIFO is brought to its room threshold, in each trial one of them
+  // past it, and PRIORITY_MASK and a PMAC_MASK are written while frames with
+  // copies in every FIFO arrive each cycle. A copy may find its FIFO without
+  // room only when that FIFO itself is past the threshold. Every queue moves
+  // to a FIFO expanded later, so queue order holds and the model checks it.
+  task automatic case_mask_write_at_threshold();
+    localparam int PORT_A = 1;                                 // preempts, then preempts class 4 too
+    localparam int PORT_B = 4;                                 // preempts
+    port_mask_t  reserved_ports;
+    port_mask_t  mixed_ports;
+    port_mask_t  split_ports;
+    port_mask_t  bcast;
+    int          target [NUM_COPY_FIFOS];
+    int          offered [NUM_COPY_FIFOS];
+    longint      refused_before;
+    logic [31:0] d;
+    logic        e;
+
+    reserved_ports = 'b1110;                                   // ports 1 to 3
+    mixed_ports    = 'b0110;                                   // ports 1 and 2
+    split_ports    = 'b11010;                                  // ports 1, 3 and 4
+    bcast          = '1;
+    bcast[0]       = 1'b0;
+    bcast[CPU_PORT] = 1'b0;
+    foreach (offered[f]) offered[f] = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      sch_qm_pmac_mask[PORT_A] = 8'h0F;
+      sch_qm_pmac_mask[PORT_B] = 8'h0F;
+      idle(8);
+      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+        target[f] = ROOM_LEVEL + int'(trial == f);
+      end
+
+      // fill in reverse order of expansion, each to its target
+      while (int'(dut.fifo_level[COPY_BULK]) + in_flight(COPY_BULK) < target[COPY_BULK]) begin
+        offer(make_frame(0, bcast));
+      end
+      while (int'(dut.fifo_level[COPY_EXPRESS]) + in_flight(COPY_EXPRESS) < target[COPY_EXPRESS]) begin
+        offer(make_frame(4, port_mask_t'(1) << PORT_A | port_mask_t'(1) << PORT_B));
+      end
+      while (int'(dut.fifo_level[COPY_RESERVED]) + in_flight(COPY_RESERVED) < target[COPY_RESERVED]) begin
+        offer(make_frame(7, bcast));
+      end
+
+      // both masks written while frames keep arriving
+      refused_before = (trial < NUM_COPY_FIFOS) ? copies_refused[trial] : 0;
+      fork
+        begin
+          priority_mask_model = 8'h80;
+          reg_access(1'b1, REG_PRIORITY, 32'h0000_0080, d, e);
+          sch_qm_pmac_mask[PORT_A] = 8'h1F;
+        end
+        begin
+          for (int i = 0; i < 12; i++) begin
+            frame_record_t rec;
+            case (i % 4)
+              0:       rec = make_frame(7, reserved_ports);
+              1:       rec = make_frame(6, mixed_ports);
+              2:       rec = make_frame(4, split_ports);
+              default: rec = make_frame(0, bcast);
+            endcase
+            for (int p = 0; p < NUM_DEST; p++) begin
+              copy_fifo_t f;
+              f = fifo_of(p, int'(rec.lookup.tclass));
+              if (rec.admit_mask[p]) begin
+                if (!qm_bm_fifo_room[f] && int'(dut.fifo_level[f]) <= ROOM_LEVEL) begin
+                  fail($sformatf("copy to port %0d refused with room in its own FIFO %0d", p, f));
+                end
+                offered[f] += int'(qm_bm_fifo_room[f]);
+              end
+            end
+            offer(rec);
+          end
+        end
+      join
+      if (trial < NUM_COPY_FIFOS && copies_refused[trial] == refused_before) begin
+        fail($sformatf("FIFO %0d past its threshold refused no copy", trial));
+      end
+      drain();
+      priority_mask_model = 8'hC0;
+      reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
+      sch_qm_pmac_mask = '0;
+      idle(8);
+    end
+    reg_access(1'b0, REG_ERRORS, '0, d, e);
+    if (d[0]) fail("frame FIFO overflow after a mask write");
+    $display("case mask write at threshold: 4 trials, copies offered with room reserved/express/bulk %0d/%0d/%0d",
+             offered[COPY_RESERVED], offered[COPY_EXPRESS], offered[COPY_BULK]);
+    foreach (offered[f]) begin
+      if (offered[f] == 0) fail($sformatf("no copy offered to FIFO %0d with room", f));
+    end
+  endtask
+
   // With the bulk FIFO held at its room threshold, a port stops preempting
   // while express frames to it keep coming, so their queue moves from the
-  // priority FIFO to the bulk FIFO. Frames admitted on the priority room just
-  // before the move must still find an entry.
+  // express FIFO to the bulk FIFO. Frames admitted to the express FIFO just
+  // before the move must still find their entry there.
   task automatic case_mask_change();
     localparam int EXPRESS_PORT = 1;
     port_mask_t bcast;
@@ -757,11 +995,11 @@ module tb_qm;
       for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
       sch_qm_pmac_mask[EXPRESS_PORT] = 8'h0F;
       idle(8);
-      while (qm_bm_copy_room[2][0]) offer(make_frame(0, bcast));
+      while (qm_bm_fifo_room[COPY_BULK]) offer(make_frame(0, bcast));
       for (int i = 0; i < trial % 4; i++) offer(make_frame(4, single));
       sch_qm_pmac_mask[EXPRESS_PORT] = 8'h00;
       for (int i = 0; i < 12; i++) begin
-        if (int'(dut.fifo_level[1]) >= FIFO_DEPTH - 2) full_cycles++;
+        if (int'(dut.fifo_level[COPY_BULK]) >= FIFO_DEPTH - 2) full_cycles++;
         offer(make_frame(4, single));
       end
       drain();
@@ -793,7 +1031,8 @@ module tb_qm;
     // one copy linked every cycle while copies wait
     while (queued_total() < NUM_DESC + 3 * NUM_DEST) begin
       offer(make_frame($urandom_range(5), bcast));
-      if (dut.u_free_list.free_regs_count > 64 && queued_total() > 64 && dut.fifo_level[1] > 1) begin
+      if (dut.u_free_list.free_regs_count > 64 && queued_total() > 64
+          && dut.fifo_level[COPY_BULK] > 1) begin
         window++;
         linked += int'(dut.enq_a_q);
       end
@@ -809,7 +1048,7 @@ module tb_qm;
         if (int'(d) > model_q[p][c].size()) fail("queue count above model");
       end
     end
-    stalled = int'(dut.fifo_level[1]);
+    stalled = int'(dut.fifo_level[COPY_BULK]);
     $display("case pool: links per cycle %0d/%0d, %0d frames waiting with the pool empty", linked, window, stalled);
     if (linked != window) fail("link rate below one copy a cycle");
     if (stalled == 0) fail("frames did not wait for descriptors");
@@ -852,6 +1091,9 @@ module tb_qm;
     mgmt_qm_req        = '0;
     sch_qm_pmac_mask   = '0;
     priority_mask_model = 8'hC0;
+    rule_quiet         = 0;
+    map_checks         = 0;
+    foreach (copies_refused[f]) copies_refused[f] = 0;
     req_idle_max       = 0;
     allow_discard      = 1'b0;
     pad_checks         = 0;
@@ -873,14 +1115,16 @@ module tb_qm;
     case_same_queue();
     case_room_and_priority();
     case_express_copies();
+    case_express_flood();
     case_mask_change();
+    case_mask_write_at_threshold();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
 
     reg_read_expect(REG_FREE_DESC, NUM_DESC, 32'hFFFF_FFFF);
     reg_read_expect(REG_ERRORS, 32'h0, 32'h3);
-    reg_read_expect(REG_FIFO_LEVEL, 32'h0, 32'hFFFF);
+    reg_read_expect(REG_FIFO_LEVEL, 32'h0, 32'hFF_FFFF);
     $display("jobs checked %0d, CPU sideband checked %0d", jobs_checked, metas_checked);
     $display("head lengths checked per VLAN action %0d/%0d/%0d/%0d, %0d padded after a strip",
              head_checks[0], head_checks[1], head_checks[2], head_checks[3], pad_checks);
