@@ -121,13 +121,15 @@ buffer manager releases its cells.
 The buffer manager admits or refuses each destination copy and passes every
 frame with at least one admitted copy to the queue manager through FRER
 (``bm_frer_frame_valid``, then ``frer_qm_frame_valid``, each a pulse), with
-``admit_mask`` filled in. It refuses a
-copy to destination ``d`` of class ``c`` while ``qm_bm_copy_room[d][c]`` is
-low. The queue manager raises that flag only while the frame FIFO that takes
-such a copy has at least four free entries, which covers every frame in the
-admission pipeline. The flag is given per destination because the FIFO of a
-copy depends on its egress port's PMAC_MASK (Arnhem-TSN Queue Manager,
-section 2).
+``admit_mask`` filled in. The queue manager has three frame FIFOs, for
+reserved, express and bulk copies. Admission places each copy in one of them
+by the class maps ``qm_bm_reserved_map[d]`` and ``qm_bm_express_map[d]``,
+which the queue manager drives per destination because the FIFO of a copy
+depends on its egress port's PMAC_MASK. It refuses the copy while
+``qm_bm_fifo_room`` of that FIFO is low, which the queue manager raises only
+while the FIFO has at least four free entries, enough for every frame in the
+admission pipeline. The record carries the choice in ``reserved_mask`` and
+``express_mask`` (Arnhem-TSN Queue Manager, section 2).
 
 4.4 Completion order
 --------------------

@@ -525,18 +525,24 @@ findings are listed in the following table.
        copy needs room in both frame FIFOs, so a reserved class-7 copy is
        refused while the bulk FIFO is nearly full.
      - high
-     - None yet. Admission would choose each copy's FIFO and carry the
-       choice with the frame, which removes the window. Listed in the
-       known-issues list.
-     - None.
+     - Admission chooses each copy's FIFO from the class maps in the cycle
+       it checks room, needs room in that FIFO only and carries the choice
+       in the record's ``reserved_mask`` and ``express_mask``. The window is
+       removed (Arnhem-TSN Queue Manager, section 2.1).
+     - ``unit-qm`` case ``mask write at threshold``, and the admission
+       placement check of ``unit-bm``.
    * - R3-2
      - Twelve ports, PMAC_MASK 0x02 on ports 1 to 11, one port flooding
        class 0 and eleven ports of class-7 unicast: 327 million priority
        copies a second against at most 286 million of expansion, so about
        12% of priority copies, reserved ones among them, are refused.
      - high
-     - None yet. Listed in the known-issues list.
-     - None.
+     - Reserved, express and bulk copies have a FIFO each with its own room,
+       and the reserved FIFO is expanded first. The class-0 flood is express
+       and is refused at its own FIFO's threshold (Arnhem-TSN Queue Manager,
+       section 2.2).
+     - ``unit-qm`` case ``express flood``. The twelve-port flood itself is
+       not run (known-issues list).
    * - R3-3
      - The residence target is met only while few priority copies wait
        ahead of an express copy. Best-effort classes left express by
@@ -544,9 +550,13 @@ findings are listed in the following table.
        unicast (at least 393 ns), and the documented latency terms exceed
        the target at twelve ports with no copy ahead.
      - high
-     - None yet. The known-issues list states the condition and the
-       derived figures in place of a bound.
-     - ``top-default.residence_busy`` and ``top-large.residence_burst``
+     - A reserved copy waits only for reserved copies, and every class with
+       time-critical express streams must be set in PRIORITY_MASK
+       (Arnhem-TSN Queue Manager, section 2.3). An express class outside
+       PRIORITY_MASK keeps the 393 ns case, and the latency terms at twelve
+       ports are unchanged. Both stay in the known-issues list.
+     - ``unit-qm`` cases ``room and priority`` and ``express flood``.
+       ``top-default.residence_busy`` and ``top-large.residence_burst``
        measure the cases that the target names.
    * - R3-4
      - The Queue Manager document did not say in which cycle arriving frames

@@ -199,9 +199,10 @@ its PVID, and are never learned.
 
 Every egress port, the CPU port included, has eight class queues, and the
 copies in one queue leave in the order in which their frames completed. A
-write of PRIORITY_MASK or of the port's PMAC_MASK can let copies that
-complete after it overtake copies of the same queue that completed before it
-(Arnhem-TSN Queue Manager, section 2).
+write of PRIORITY_MASK or of the port's PMAC_MASK can move a queue to a frame
+FIFO that is expanded earlier, and then copies that complete after the write
+can overtake copies of the same queue that completed before it (Arnhem-TSN
+Queue Manager, section 2).
 
 Copies to the CPU port and directed frames leave unedited. Every other copy
 is edited for its egress port as the following table states. The PCP written

@@ -526,35 +526,31 @@ not fixed.
 4.5 Queue manager and scheduler
 -------------------------------
 
-* Writing PRIORITY_MASK or a port's PMAC_MASK while frames wait in the bulk
-  frame FIFO can reorder copies of a queue that moves to the priority FIFO
-  (Arnhem-TSN Queue Manager, section 2).
-* An express copy to a port that preempts waits in expansion for every
-  priority copy delivered before it, at up to two cycles each, so the
-  residence target is not a bound. A PMAC_MASK that leaves best-effort
-  classes express makes their broadcasts priority copies. With PMAC_MASK
-  0x01 on every port of the default build, 13 class-1 broadcasts completing
-  together put 91 priority copies ahead of a class-7 unicast, which then
-  takes at least 393 ns against 381.1 ns. The latency terms of the
-  selection-to-pins path (Egress Scheduler, section 6.2.3) alone leave
-  32.6 ns of the target at eight ports and exceed it by 20.7 ns at twelve
-  ports with no copy ahead, although the worst measured residence is
-  172.9 ns (``make top-default.residence_busy``) and 220.0 ns at twelve
-  ports behind 132 bulk copies (``make top-large.residence_burst``). These
-  figures are derived from the documents and not run.
-* A frame that completes during the three cycles after a write of
-  PRIORITY_MASK or a PMAC_MASK needs room in both frame FIFOs for each copy,
-  so a reserved copy of a class that the write does not move is refused
-  while the other FIFO is nearly full (Arnhem-TSN Queue Manager, section 2).
-* In the twelve-port build a flood of a class that is express at ports that
-  preempt is made of priority copies. With PMAC_MASK 0x02 on ports 1 to 11,
-  one port flooding 64-byte class-0 frames and eleven ports of class-7
-  unicast at line rate offer 327 million priority copies a second, while
-  expansion has at most 286 million after the dequeues. The priority FIFO
-  then reaches its room threshold, and about 12% of priority copies are
-  refused at admission, reserved class-7 copies among them. With PMAC_MASK
-  0 the flood is bulk and nothing reserved is lost. This is derived and not
-  run.
+* Writing PRIORITY_MASK or a port's PMAC_MASK while frames wait in the
+  express or bulk frame FIFO can reorder copies of a queue that moves to a
+  FIFO expanded earlier (Arnhem-TSN Queue Manager, section 2.4).
+* An express copy of a class outside PRIORITY_MASK waits in expansion for
+  every reserved and express copy delivered before it, at up to two cycles
+  each, so for such a class the residence target is not a bound. With
+  PMAC_MASK 0x01 on every port of the default build, 13 class-1 broadcasts
+  completing together put 91 express copies ahead of a class-4 unicast,
+  which then takes at least 393 ns against 381.1 ns. The rule for software
+  sets every class with time-critical express streams in PRIORITY_MASK
+  (Arnhem-TSN Queue Manager, section 2.3). This figure is derived from the
+  documents and not run.
+* The latency terms of the selection-to-pins path (Egress Scheduler,
+  section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
+  and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
+  worst measured residence is 172.9 ns (``make top-default.residence_busy``)
+  and 220.0 ns at twelve ports behind 132 bulk copies
+  (``make top-large.residence_burst``). These figures are derived from the
+  documents and not run.
+* A twelve-port flood with PMAC_MASK 0x02 on ports 1 to 11, one port sending
+  64-byte class-0 frames and eleven ports of class-7 unicast at line rate, is
+  reasoned and not run at the top level. Its class-0 copies are express and
+  are refused at the express FIFO's own threshold, while the class-7 copies
+  use the reserved FIFO, which is expanded first. Only the unit case
+  ``express flood`` of ``make unit-qm`` checks the separation.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
 * An event prepared before a configuration change was planned takes

@@ -143,10 +143,14 @@ cycle ``r + 1`` and appears on ``bm_frer_frame_valid`` in cycle ``r + 2``. One
 record can be decided in every cycle. A frame with
 ``drop`` set admits no copy. Otherwise each destination ``d`` of
 ``lookup.dest_mask`` is a copy for queue ``q = 8 d + tclass``, and ``N`` is the
-cell count of the record. The copy is refused when
-``qm_bm_copy_room[d][tclass]`` is low, or when the frame could close a segment
-that the release engine's closed FIFO has no room for (section 4.2). Otherwise
-it is admitted when both of the following tests pass.
+cell count of the record. The copy goes to one of the queue manager's three
+frame FIFOs, taken from its class maps in the decision cycle. It goes to the
+reserved FIFO when ``qm_bm_reserved_map[d][tclass]`` is set, to the express
+FIFO when only ``qm_bm_express_map[d][tclass]`` is set, and to the bulk FIFO
+otherwise (Arnhem-TSN Queue Manager, section 2). The copy is refused when
+``qm_bm_fifo_room`` of its FIFO is low, or when the frame could close a
+segment that the release engine's closed FIFO has no room for (section 4.2).
+Otherwise it is admitted when both of the following tests pass.
 
 The cell test charges the reservation first. With ``room = max(0, R(q) -
 RU(q))``, the copy charges ``min(N, room)`` to the reservation and the rest,
@@ -233,7 +237,9 @@ until the reader frees them or the frame goes to the release engine.
 -----------
 
 A frame with at least one admitted copy is passed on ``bm_frer_frame_valid``,
-and through FRER to the queue manager, with ``admit_mask`` filled in. A frame with no admitted copy, including every
+and through FRER to the queue manager, with ``admit_mask`` filled in. Of the
+admitted copies, those of the reserved FIFO are set in ``reserved_mask`` and
+those of the express FIFO in ``express_mask``. A frame with no admitted copy, including every
 dropped frame, goes to the release engine. Copies refused at admission are
 reported on ``bm_mgmt_drop_stat`` in the same cycle as the frame, with the
 refused destinations in ``drop_mask``. A frame with two or more admitted copies

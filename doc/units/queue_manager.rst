@@ -8,8 +8,8 @@ Queue Manager
 ``arn_queue_manager`` keeps eight class queues for every egress port, the CPU
 port included, so ``NUM_QUEUES`` is ``8 x NUM_DEST``. Queue ``q`` is egress
 port ``q / 8`` and class ``q mod 8``. A queue is a linked list of
-descriptors. Admitted frames wait in two frame FIFOs, each admitted copy of a
-frame is expanded into one descriptor a cycle and linked to its queue, and
+descriptors. Admitted frames wait in three frame FIFOs, each admitted copy of
+a frame is expanded into one descriptor a cycle and linked to its queue, and
 the schedulers dequeue one descriptor a cycle into the reader's job stream.
 
 The unit is built from the following modules.
@@ -17,7 +17,8 @@ The unit is built from the following modules.
 ===================== ======================================================
 Module                Function
 ===================== ======================================================
-``arn_qm_expand``     Frame FIFOs, copy room, copy expansion and edits
+``arn_qm_expand``     Class maps, frame FIFOs, room, copy expansion and edits
+``arn_qm_frame_fifo`` One frame FIFO, records in ``arn_flop_array``
 ``arn_qm_free_list``  Descriptor free stack, register cache, fresh counter
 ``arn_queue_manager`` Queue state, RAMs, dequeue arbitration, jobs, registers
 ===================== ======================================================
@@ -25,61 +26,108 @@ Module                Function
 2 Frame FIFOs
 =============
 
-Each copy of an admitted frame is a priority copy or a bulk copy, decided by
-its class ``c`` and its egress port ``p``. It is a priority copy when ``c`` is
-set in PRIORITY_MASK (reset 0xC0, classes 6 and 7), or when PMAC_MASK of port
-``p`` is not 0 and ``c`` is clear in it, which makes the copy an express copy
-of a port that preempts. Every other copy is a bulk copy. A port with
-PMAC_MASK 0 uses no preemptable channel, so there only the classes of
-PRIORITY_MASK give priority copies. PMAC_MASK is set per port in the port's
-scheduler (Egress Scheduler, section 9), which drives it to the queue manager
-on ``sch_qm_pmac_mask``, and is 0 for the CPU port. No single class mask can
-stand for it, because two ports can preempt different classes.
+Every admitted copy waits in one of three frame FIFOs, the reserved, the
+express or the bulk FIFO. Its FIFO is chosen by its class ``c`` and its egress
+port ``p``, and the first row of the following table that applies gives it.
 
-A frame on ``frer_qm_frame_valid`` is written to the priority FIFO with its
-priority copies and to the bulk FIFO with its bulk copies, to both in the same
-cycle when it has copies of both kinds. An entry holds the admit mask of the
-copies in its FIFO and the multicast flag of the whole frame. Both FIFOs have
-``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build), one entry per
-frame. The burst they are sized for is ``2 x NUM_PORTS + 1`` frames completing
-within a few cycles, one a cycle, while earlier frames are still being
-expanded, plus four frames in the admission pipeline.
+========== =============================================================
+FIFO       Copy of class ``c`` to port ``p``
+========== =============================================================
+Reserved   ``c`` is set in PRIORITY_MASK (reset 0xC0, classes 6 and 7)
+Express    PMAC_MASK of ``p`` is not 0 and ``c`` is clear in it
+Bulk       Every other copy
+========== =============================================================
 
-``qm_bm_copy_room[p][c]`` is high while the FIFO of a copy of class ``c`` to
-port ``p`` has at least four free entries. It is decoded from the FIFO levels
-of the present cycle, so a copy admitted on a high flag seen three cycles or
-less before its frame reaches the queue manager always finds an entry.
-Admission sees the flag two cycles before. Bulk copies are therefore refused
-at admission before the bulk FIFO fills, and a flood of bulk copies never
-takes room from the priority FIFO.
+PMAC_MASK is set per port in the port's scheduler (Egress Scheduler, section
+9), which drives it to the queue manager on ``sch_qm_pmac_mask``, and is 0 for
+the CPU port. A port with PMAC_MASK 0 uses no preemptable channel and has no
+express copies.
 
-A write to PRIORITY_MASK or to a port's PMAC_MASK can move a queue to the other
-FIFO. The queue manager registers the new choice and for the next three cycles
-raises the room of every copy only while both FIFOs have room. Frames that
-arrive while this window runs are still written by the old choice, and the
-new choice applies from the cycle after it, when every arriving frame was
-admitted in the window or later. A frame therefore finds an entry in the FIFO
-for which each of its copies was admitted, whenever the write is made.
+2.1 Choice at admission
+-----------------------
 
-Expansion takes the priority FIFO whenever it holds a frame, at copy
-granularity. A priority copy that arrives while a bulk broadcast frame is half
-expanded therefore overtakes the rest of it. The copies of one entry are
-linked in port order, lowest port first. An express copy to a port that
-preempts waits in expansion only for the priority copies delivered before it
-and for the one copy already expanded. While descriptors are free, each of
-them takes one access cycle and a dequeue can take every other access cycle,
-so each costs at most two cycles. A frame delivered in cycle ``n`` with no
-copy ahead shows its first copy in ``qm_sch_head_valid`` in cycle ``n + 4``
-when no dequeue takes the access cycle, and each further copy one cycle
-later.
+The choice is made once, by queue admission in the buffer manager, and
+travels with the frame. The queue manager drives the signals in the following
+table to admission. The class maps are registered from PRIORITY_MASK and
+``sch_qm_pmac_mask``, so they follow a write one cycle later.
+
+======================== =========================== ========================================
+Signal                   Type                        Meaning
+======================== =========================== ========================================
+``qm_bm_reserved_map``   ``class_mask_t`` per        Classes whose copies to the destination
+                         destination                 go to the reserved FIFO
+``qm_bm_express_map``    ``class_mask_t`` per        Classes whose copies to the destination
+                         destination                 go to the express FIFO
+``qm_bm_fifo_room``      One bit per FIFO, indexed   The FIFO has at least four free entries
+                         by ``copy_fifo_t``
+======================== =========================== ========================================
+
+Admission takes each copy's FIFO from the maps in the cycle in which it
+checks the room, needs room in that FIFO only, and writes
+``reserved_mask`` and ``express_mask`` into the frame record. The bulk copies
+are the rest of ``admit_mask``. A frame on ``frer_qm_frame_valid`` is written,
+in the same cycle, to each FIFO for which its record has copies, and the
+record's masks alone decide where. A frame admitted before a mask write is
+therefore placed as it was admitted, and a write needs no settling time. An
+entry holds the copies of its FIFO and the multicast flag of the whole frame.
+
+2.2 Room
+--------
+
+Each FIFO has ``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build, 29
+in the twelve-port build), one entry per frame. The burst it is sized for is
+``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
+while earlier frames are still being expanded, plus four frames in the
+admission pipeline. The records are kept in ``arn_flop_array``, because a
+FIFO of the twelve-port build holds more than 4,096 bits.
+
+The room bit of a FIFO is decoded from its own level in the present cycle, so
+a copy admitted on a high bit seen three cycles or less before its frame
+reaches the queue manager always finds an entry. Admission sees the bit two
+cycles before. A flood of express or bulk copies is therefore refused at
+admission before its own FIFO fills, and never takes room from reserved
+copies.
+
+2.3 Expansion and residence
+---------------------------
+
+Expansion takes, at copy granularity, the reserved FIFO whenever it holds a
+frame, then the express FIFO, then the bulk FIFO. A reserved copy that
+arrives while an express or bulk broadcast frame is half expanded therefore
+overtakes the rest of it. The copies of one entry are linked in port order,
+lowest port first. While descriptors are free, each copy takes one access
+cycle and a dequeue can take every other access cycle, so each costs at most
+two cycles. A frame delivered in cycle ``n`` with no copy ahead shows its
+first copy in ``qm_sch_head_valid`` in cycle ``n + 4`` when no dequeue takes
+the access cycle, and each further copy one cycle later.
+
+A reserved copy waits only for the reserved copies delivered before it and
+the one copy already expanded. An express copy also waits for every express
+copy delivered before it. With ``k`` such copies ahead, the one already
+expanded included, a copy delivered in cycle ``n`` shows at its queue head by
+cycle ``n + 4 + 2k``. The residence
+target of an express frame (120 core cycles plus 143 byte times) holds only
+while these ``2k`` cycles fit in the part of the target that the path from
+selection to the pins leaves (Egress Scheduler, section 6.2.3). Classes that
+carry reserved or time-critical express streams must therefore be set in
+PRIORITY_MASK, where only reserved copies count in ``k``. An express class
+outside PRIORITY_MASK can wait behind best-effort express broadcasts. For
+example, with PMAC_MASK 0x01 on every port of the default build, 13 class-1
+broadcasts completing together put 91 express copies ahead of a class-4
+unicast.
+
+2.4 Queue order
+---------------
 
 Copies in one queue leave in the order in which their frames were delivered
-while the masks stand still, because every copy of one queue uses one FIFO. A
-move from the priority FIFO to the bulk FIFO keeps the order, because the
-priority FIFO is always expanded first. After a move the other way, the next
-copies of the queue can overtake copies of it still in the bulk FIFO. The
-masks must therefore be written while the bulk FIFO is empty (FIFO_LEVEL bits
-15:8 read 0) when the order of the moved queues matters.
+while the masks stand still, because every copy of one queue uses one FIFO.
+A write to PRIORITY_MASK or to a port's PMAC_MASK can move a queue to another
+FIFO. A move to a FIFO that is expanded later keeps the order. After a move to
+a FIFO that is expanded earlier (bulk to express or reserved, express to
+reserved), the next copies of the queue can overtake copies of it still in
+the FIFO it left. The masks must therefore be written while the express and
+bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when the order of the
+moved queues matters.
 
 3 Descriptors
 =============
@@ -208,7 +256,7 @@ The stack RAM needs no initialisation, because an index enters it only when it
 is returned. ``qm_init_done`` rises in the first cycle after reset, and the
 cache fills from the fresh counter in the next four cycles. When the pool is
 empty, expansion waits, the frame FIFOs fill and admission sees
-``qm_bm_copy_room`` fall.
+``qm_bm_fifo_room`` fall.
 
 5 Queue State and Timing
 ========================
@@ -265,16 +313,19 @@ The registers are listed in the following table.
 Offset          Name          Access Reset        Description
 =============== ============= ====== ============ =============================================
 0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes whose copies to every port
-                                                  are priority copies
+                                                  go to the reserved FIFO. Every class that
+                                                  carries reserved or time-critical express
+                                                  streams must be set (section 2.3)
 0x0004          STATUS        R      0x00000000   Bit 0, ready (``qm_init_done``)
 0x0008          ERRORS        RW1C   0x00000000   Bit 0 FIFO_OVERFLOW, a frame arrived at a full
                                                   frame FIFO and was lost. Bit 1 TS_LOST, a CPU
                                                   copy was linked with its timestamp FIFO full
 0x000C          FREE_DESC     R      0            Free descriptors, ``NUM_DESC`` after reset
-0x0010          FIFO_LEVEL    R      0x00000000   Bits 7:0 priority FIFO, bits 15:8 bulk FIFO,
-                                                  frames held
-0x0014          FIFO_PEAK     RW     0x00000000   Bits 7:0 and 15:8, highest level of each FIFO.
-                                                  A write restarts both from the present level
+0x0010          FIFO_LEVEL    R      0x00000000   Bits 7:0 reserved FIFO, bits 15:8 bulk FIFO,
+                                                  bits 23:16 express FIFO, frames held
+0x0014          FIFO_PEAK     RW     0x00000000   Bits 7:0, 15:8 and 23:16, highest level of
+                                                  each FIFO. A write restarts all three from
+                                                  the present level
 0x0018          PARAMS        R      build        Bits 7:0 frame FIFO depth, bits 15:8
                                                   timestamp FIFO depth, bits 23:16 ``NUM_QUEUES``
 0x1000 + 4 x q  QUEUE_COUNT   R      0x00000000   Descriptors in queue ``q``, for ``q`` below
@@ -288,7 +339,10 @@ The unit testbench ``dv/unit/qm`` runs with ``make unit-qm``. Its model keeps
 every queue in order and computes each descriptor and edit from the frame
 record. It checks every job, every CPU sideband word and, in every cycle, the
 head length of every queue that shows a head against the edited length it
-computes from the edit rules. The run fails unless head lengths of every VLAN
+computes from the edit rules. It places every copy by its own copy of the
+rule of section 2, and in every cycle checks the class maps against that rule
+once a change has had three cycles to settle, and the room bit of each FIFO
+against that FIFO's level. The run fails unless head lengths of every VLAN
 action and padded heads have been checked. The cases are listed below.
 
 ======================= =====================================================
@@ -303,21 +357,32 @@ random                  Multicast masks, all requesters, discard dequeues,
 same queue              A link and a grant of one queue in the same cycle with
                         one, two and more entries queued
 room and priority       Room falls before the bulk FIFO overflows, the
-                        priority FIFO keeps its room, a priority copy behind a
-                        full bulk FIFO of broadcast frames reaches its queue
-                        head within six cycles
+                        reserved and express FIFOs keep their room, a reserved
+                        copy behind a full bulk FIFO of broadcast frames
+                        reaches its queue head within six cycles
 express copies          One port preempting classes 0 to 3, a bulk broadcast
                         from every port but one, then an express unicast of
                         class 4 and of class 5 reaches its queue head within
                         six cycles. A frame with express copies to two ports
                         and bulk copies to two others has its express copies
                         at their heads within seven cycles and its bulk copies
-                        behind the broadcasts. Priority or bulk is taken from
-                        the bench's own copy of the rule of section 2
+                        behind the broadcasts
+express flood           Ports 1 to 7 preempting classes 0 to 3, express
+                        broadcasts every cycle with a reserved unicast every
+                        fourth. No reserved copy is refused, and a reserved
+                        copy offered with the express FIFO past its threshold
+                        reaches its queue head within six cycles
 mask change             With the bulk FIFO at its room threshold, a port stops
                         preempting while express frames to it arrive every
                         cycle, at four offsets. No frame FIFO overflows and
                         every copy keeps its queue order
+mask write at threshold Every FIFO at its room threshold and, in three of
+                        four trials, one of them past it. PRIORITY_MASK and a
+                        PMAC_MASK are written while frames with copies in
+                        every FIFO arrive each cycle. A copy finds no room
+                        only when its own FIFO is past the threshold, the FIFO
+                        past it refuses copies, no FIFO overflows and every
+                        copy keeps its queue order
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the
