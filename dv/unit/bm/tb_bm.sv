@@ -96,7 +96,9 @@ module tb_bm;
   frame_record_t                      bm_frer_frame;
   logic                               frer_bm_refund_valid;
   frame_record_t                      frer_bm_refund;
-  class_mask_t [NUM_DEST-1:0]         qm_bm_copy_room;
+  class_mask_t [NUM_DEST-1:0]         qm_bm_reserved_map;
+  class_mask_t [NUM_DEST-1:0]         qm_bm_express_map;
+  logic        [NUM_COPY_FIFOS-1:0]   qm_bm_fifo_room;
   queue_drop_stat_t                   bm_mgmt_drop_stat;
   logic                               qm_bm_job_valid;
   egress_job_t                        qm_bm_job;
@@ -123,7 +125,9 @@ module tb_bm;
     .bm_frer_frame       (bm_frer_frame),
     .frer_bm_refund_valid (frer_bm_refund_valid),
     .frer_bm_refund       (frer_bm_refund),
-    .qm_bm_copy_room   (qm_bm_copy_room),
+    .qm_bm_reserved_map (qm_bm_reserved_map),
+    .qm_bm_express_map (qm_bm_express_map),
+    .qm_bm_fifo_room   (qm_bm_fifo_room),
     .bm_mgmt_drop_stat (bm_mgmt_drop_stat),
     .qm_bm_job_valid   (qm_bm_job_valid),
     .qm_bm_job         (qm_bm_job),
@@ -157,7 +161,9 @@ module tb_bm;
   int          refund_percent;
   int          drain_percent [NUM_CHANNELS];
   bit          closed [NUM_QUEUES];
-  class_mask_t [NUM_DEST-1:0] copy_room;
+  class_mask_t [NUM_DEST-1:0] reserved_map;
+  class_mask_t [NUM_DEST-1:0] express_map;
+  logic [NUM_COPY_FIFOS-1:0]  fifo_room;
   int          record_burst;
   int          shift_model;
   int          shift_before;
@@ -197,6 +203,8 @@ module tb_bm;
   int          late_cells[$];
   int          late_descs[$];
   class_mask_t [NUM_DEST-1:0] room_history [8];
+  class_mask_t [NUM_DEST-1:0] reserved_history [8];
+  class_mask_t [NUM_DEST-1:0] express_history [8];
 
   // transmit FIFOs and editor
   int          occupancy [NUM_CHANNELS];
@@ -268,6 +276,26 @@ module tb_bm;
       word[32*i +: 32] = $urandom;
     end
     return word;
+  endfunction
+
+  // Copy FIFO by the class maps, reserved before express
+  function automatic copy_fifo_t fifo_of(class_mask_t [NUM_DEST-1:0] reserved,
+                                         class_mask_t [NUM_DEST-1:0] express, int port, int tclass);
+    if (reserved[port][tclass]) return COPY_RESERVED;
+    if (express[port][tclass]) return COPY_EXPRESS;
+    return COPY_BULK;
+  endfunction
+
+  function automatic class_mask_t [NUM_DEST-1:0] room_of(class_mask_t [NUM_DEST-1:0] reserved,
+                                                         class_mask_t [NUM_DEST-1:0] express,
+                                                         logic [NUM_COPY_FIFOS-1:0] room);
+    class_mask_t [NUM_DEST-1:0] result;
+    for (int d = 0; d < NUM_DEST; d++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        result[d][c] = room[fifo_of(reserved, express, d, c)];
+      end
+    end
+    return result;
   endfunction
 
   function automatic int queue_of(int port, int tclass);
@@ -689,6 +717,13 @@ module tb_bm;
       fits     = (late_total[q] + frame.ncells <= cell_reserve_model[q])
               && (late_desc[q] + 1 <= desc_reserve_model[q]);
       checks++;
+      if (bm_frer_frame_valid
+          && ((bm_frer_frame.reserved_mask[d] != (admitted && fifo_of(reserved_history[(step - 1) % 8],
+                  express_history[(step - 1) % 8], d, frame.tclass) == COPY_RESERVED))
+              || (bm_frer_frame.express_mask[d] != (admitted && fifo_of(reserved_history[(step - 1) % 8],
+                  express_history[(step - 1) % 8], d, frame.tclass) == COPY_EXPRESS)))) begin
+        fail($sformatf("frame %0d copy to port %0d placed in the wrong frame FIFO", frame.id, d));
+      end
       if (!room[d][frame.tclass]) begin
         if (admitted) fail("copy admitted while it had no room");
         continue;
@@ -1113,8 +1148,12 @@ module tb_bm;
       drive_record();
       drive_job();
       drive_tx();
-      qm_bm_copy_room           = copy_room;
-      room_history[step % 8]    = copy_room;
+      qm_bm_reserved_map        = reserved_map;
+      qm_bm_express_map         = express_map;
+      qm_bm_fifo_room           = fifo_room;
+      room_history[step % 8]    = room_of(reserved_map, express_map, fifo_room);
+      reserved_history[step % 8] = reserved_map;
+      express_history[step % 8]  = express_map;
     end
   end
 
@@ -1217,7 +1256,7 @@ module tb_bm;
     job_percent = 100;
     for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
-    copy_room = '1;
+    fifo_room = '1;
     limit = step + 400_000;
     while (!all_idle()) begin
       @(negedge clk);
@@ -1278,7 +1317,7 @@ module tb_bm;
     record_burst    = 0;
     refund_percent  = 0;
     job_channel     = -1;
-    copy_room       = '1;
+    fifo_room       = '1;
     // a third of the channels drain slowly, so their FIFOs run full
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       drain_percent[c] = (c % 3 == 1) ? $urandom_range(10, 2) : $urandom_range(100, 20);
@@ -1309,7 +1348,11 @@ module tb_bm;
     frer_bm_refund_valid = 1'b0;
     frer_bm_refund       = '0;
     last_refund_step     = -10;
-    qm_bm_copy_room  = '1;
+    qm_bm_reserved_map = '0;
+    qm_bm_express_map  = '0;
+    qm_bm_fifo_room    = '1;
+    reserved_map       = '0;
+    express_map        = '0;
     qm_bm_job_valid  = 1'b0;
     qm_bm_job        = '0;
     edit_bm_tx_write = '0;
@@ -1324,7 +1367,11 @@ module tb_bm;
       cell_reserve_model[q] = CELL_RESERVE;
       desc_reserve_model[q] = DESC_RESERVE;
     end
-    for (int i = 0; i < 8; i++) room_history[i] = '1;
+    for (int i = 0; i < 8; i++) begin
+      room_history[i]     = '1;
+      reserved_history[i] = '0;
+      express_history[i]  = '0;
+    end
     mode = MODE_RANDOM;
     default_controls();
     writes_on = 1'b0;
@@ -1371,9 +1418,13 @@ module tb_bm;
     writes_on = 1'b1;
     for (int burst = 0; burst < 8; burst++) begin
       run_steps(4000);
-      copy_room = {NUM_DEST{class_mask_t'($urandom) | class_mask_t'($urandom)}};
+      reserved_map = {NUM_DEST{class_mask_t'($urandom)}};
+      for (int d = 0; d < NUM_DEST; d++) begin
+        express_map[d] = (d == CPU_PORT) ? '0 : class_mask_t'($urandom) & ~reserved_map[d];
+      end
+      fifo_room = NUM_COPY_FIFOS'($urandom_range(6));
       run_steps(200);
-      copy_room = '1;
+      fifo_room = '1;
     end
     drain("random");
     check_quiet("random");
