@@ -6,31 +6,31 @@ module arn_qm_expand
   import arn_pkg::*;
   import arn_qm_pkg::*;
 (
-  input  logic                                          core_clk,
-  input  logic                                          core_rst_n,
+  input  logic                                         core_clk,
+  input  logic                                         core_rst_n,
 
   // admitted frames
-  input  logic                                          frer_qm_frame_valid,
+  input  logic                                         frer_qm_frame_valid,
   // The channel, cell count, error and policing fields are not queued.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  frame_record_t                                 frer_qm_frame,
+  input  frame_record_t                                frer_qm_frame,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // copy FIFO choice and room, to admission
-  output class_mask_t [NUM_DEST-1:0]                    qm_bm_reserved_map,
-  output class_mask_t [NUM_DEST-1:0]                    qm_bm_express_map,
-  output logic        [NUM_COPY_FIFOS-1:0]              qm_bm_fifo_room,
+  output class_mask_t  [NUM_DEST-1:0]                  qm_bm_reserved_map,
+  output class_mask_t  [NUM_DEST-1:0]                  qm_bm_express_map,
+  output logic         [NUM_COPY_FIFOS-1:0]            qm_bm_fifo_room,
 
   // configuration and status
-  input  class_mask_t                                   regs_exp_priority_mask,
-  input  class_mask_t [NUM_DEST-1:0]                    sch_qm_pmac_mask,
-  output logic [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0]  exp_regs_level,
-  output logic                                          exp_regs_overflow,
+  input  class_mask_t                                  regs_exp_priority_mask,
+  input  class_mask_t  [NUM_DEST-1:0]                  sch_qm_pmac_mask,
+  output frame_level_t [NUM_COPY_FIFOS-1:0]            exp_regs_level,
+  output logic                                         exp_regs_overflow,
 
   // copies to the linker
-  output logic                                          exp_link_copy_valid_e,
-  output qm_copy_t                                      exp_link_copy_e,
-  input  logic                                          link_exp_copy_take
+  output logic                                         exp_link_copy_valid_e,
+  output qm_copy_t                                     exp_link_copy_e,
+  input  logic                                         link_exp_copy_take
 );
 
   localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
@@ -38,21 +38,21 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t [NUM_DEST-1:0]                   express_map;
-  class_mask_t [NUM_DEST-1:0]                   reserved_map_q;
-  class_mask_t [NUM_DEST-1:0]                   express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                  express_map;
+  class_mask_t  [NUM_DEST-1:0]                  reserved_map_q;
+  class_mask_t  [NUM_DEST-1:0]                  express_map_q;
 
   qm_frame_t                                    frame_in;
-  port_mask_t  [NUM_COPY_FIFOS-1:0]             fifo_wr_mask;
-  qm_frame_t   [NUM_COPY_FIFOS-1:0]             fifo_wr_data;
-  logic        [NUM_COPY_FIFOS-1:0]             fifo_wr_valid;
-  logic        [NUM_COPY_FIFOS-1:0]             fifo_wr_ready;
-  logic        [NUM_COPY_FIFOS-1:0]             fifo_rd_valid;
-  logic        [NUM_COPY_FIFOS-1:0]             fifo_rd_ready;
-  qm_frame_t   [NUM_COPY_FIFOS-1:0]             fifo_rd_data;
-  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_level;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]            fifo_wr_mask;
+  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_wr_data;
+  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_valid;
+  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_ready;
+  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_valid;
+  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_ready;
+  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_rd_data;
+  frame_level_t [NUM_COPY_FIFOS-1:0]            fifo_level;
 
-  port_mask_t  [NUM_COPY_FIFOS-1:0]             issued_mask_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]            issued_mask_q;
   copy_fifo_t                                   pick_fifo;
   qm_frame_t                                    pick_frame;
   port_mask_t                                   pick_remaining;

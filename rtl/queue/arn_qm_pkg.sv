@@ -28,6 +28,7 @@ package arn_qm_pkg;
   typedef logic [QUEUE_W-1:0]    queue_t;
   typedef logic [DESC_CNT_W-1:0] desc_count_t;
   typedef logic [TS_AW:0]        ts_ptr_t;
+  typedef logic [FRAME_LEVEL_W-1:0] frame_level_t;
 
   localparam class_mask_t PRIORITY_RESET = 8'hC0;               // classes 6 and 7
 

@@ -61,8 +61,8 @@ module arn_queue_manager
   // configuration and status
   class_mask_t                                 priority_mask_q;
   logic        [1:0]                           errors_q;
-  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_level;
-  logic        [NUM_COPY_FIFOS-1:0][FRAME_LEVEL_W-1:0] fifo_peak_q;
+  frame_level_t [NUM_COPY_FIFOS-1:0]           fifo_level;
+  frame_level_t [NUM_COPY_FIFOS-1:0]           fifo_peak_q;
   logic                                        fifo_overflow;
   desc_count_t                                 free_count;
 
