@@ -28,6 +28,7 @@ package arn_qm_pkg;
   typedef logic [QUEUE_W-1:0]    queue_t;
   typedef logic [DESC_CNT_W-1:0] desc_count_t;
   typedef logic [TS_AW:0]        ts_ptr_t;
+  typedef logic [FRAME_LEVEL_W-1:0] frame_level_t;
 
   localparam class_mask_t PRIORITY_RESET = 8'hC0;               // classes 6 and 7
 
@@ -53,7 +54,7 @@ package arn_qm_pkg;
     logic         directed;
     logic         ts_request;
     logic [7:0]   ts_tag;
-    logic         multicast;                                   // whole frame, both FIFOs
+    logic         multicast;                                   // whole frame, every FIFO
     port_mask_t   admit_mask;                                  // copies of this FIFO
   } qm_frame_t;
 
