@@ -213,12 +213,18 @@ package arn_tb_overload_tests_pkg;
     localparam int MAX_SUM           = FLOOD_FRAMES * NUM_DEST;
 
     bit             preempt;
+    bit             pmac_zero;
+    int             smallest;
+    int             largest;
     arn_copy_ledger ledger;
     arn_frame       flood[$];
 
     function new(arn_tb_env test_env, bit with_preemption);
       super.new(test_env, 1_000_000);
-      preempt = with_preemption;
+      preempt   = with_preemption;
+      pmac_zero = $test$plusargs("overload_pmac_zero");
+      smallest  = 64;
+      largest   = 1504;
     endfunction
 
     // Ingress counts of every port: frames kept and frames lost whole
@@ -251,7 +257,7 @@ package arn_tb_overload_tests_pkg;
     task configure();
       logic [7:0] masks[NUM_PORTS];
       for (int p = 0; p < NUM_PORTS; p++) begin
-        masks[p] = $test$plusargs("overload_pmac_zero") ? 8'h00 : 8'($urandom);
+        masks[p] = pmac_zero ? 8'h00 : 8'($urandom);
         env.settings.set_pmac_mask(p, masks[p]);
       end
       $display("flood: PMAC_MASK %p, preemption %s", masks, preempt ? "on" : "off");
@@ -280,7 +286,7 @@ package arn_tb_overload_tests_pkg;
             other = (p + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
             dest  = station(other, 0);
           end
-          item              = build_frame(dest, station(p, 0), $urandom_range(60, 1500) + 4, 1,
+          item              = build_frame(dest, station(p, 0), $urandom_range(smallest - 4, largest - 4) + 4, 1,
                                           $urandom_range(0, 7));
           item.ingress_port = p;
           item.ready_ps     = $time;
@@ -323,6 +329,7 @@ package arn_tb_overload_tests_pkg;
       longint lost_total;
       bit     reach[NUM_PORTS * MAX_SUM + 1];
       int     reach_top;
+      string  build;
 
       read_ingress(kept, lost);
       read_refusals(drops);
@@ -383,9 +390,12 @@ package arn_tb_overload_tests_pkg;
               "port %0d: QUEUE_DROP rose by %0d, %0d copies missing, %0d of them from frames delivered elsewhere",
               d, refused, missing_at[d], partial[d]));
       end
-      $display("FIGURE %s: %0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress (make top-large.%s)",
+      build = "default";
+      if (NUM_PORTS > 8) build = "large";
+      if (NUM_PORTS < 8) build = "small";
+      $display("FIGURE %s: %0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress (make top-%s.%s)",
                env.name, flood.size(), expected_total, delivered_total, refused_total, lost_total,
-               env.name);
+               build, env.name);
       check(expected_total - delivered_total - refused_total >= 0 &&
             expected_total - delivered_total - refused_total <= NUM_PORTS * MAX_SUM &&
             reach[expected_total - delivered_total - refused_total], $sformatf(
