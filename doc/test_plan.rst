@@ -571,6 +571,20 @@ flood_preempt       Twelve ports (large build), every PMAC_MASK random,         
                     lost at ingress.
 flood_preempt_off   As flood_preempt with ``MM_CONTROL`` left at 0, so           Overload with PMAC_MASK set and preemption
                     preemptable classes leave whole with SMD-E.                  off.
+flood_limit_max     Twelve ports (large build). ``FRAME_PORT_LIMIT`` is written  Write above the largest limit. Frames waiting
+                    15 and must read back 10 (Buffer Manager section 8). Then    to start on all twelve ports.
+                    the flood of flood_preempt_off with PMAC_MASK 0 on every
+                    port, so no copy takes a preemptable channel. The checks of
+                    flood_preempt.
+flood_short         As flood_preempt with frames of 97 to 160 bytes, whose words Frame starts at their highest rate with
+                    drain fastest after a start at four words (Buffer Manager    preemption on every port.
+                    section 5.1).
+flood_short_default As flood_short on eight ports (default build), with          Limit above the port count.
+                    ``FRAME_PORT_LIMIT`` written 15, which must read back 10.
+flood_limit_low     As flood_preempt with ``FRAME_PORT_LIMIT`` written 1, which  Smallest limit. Frame starts shared by every
+                    must read back 1, so frames start on one idle port at a      port.
+                    time. The checks of flood_preempt, and every port has sent
+                    at least four flood copies when the drain ends.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
@@ -587,6 +601,13 @@ The flood tests read ``+overload_pmac_zero``, which keeps every PMAC_MASK at
 0, so every copy takes the express channel. No listed run sets it. A run with
 it checks the accounting of missing copies on a flood that uses one channel
 of each port.
+
+The tests of the frame port limit (flood_limit_max to flood_limit_low) let a
+copy overtake another of its class if their frames completed within 600 ns
+rather than 100 ns (section 1.2). While the write path of twelve ports runs
+behind, a full 16-word receive FIFO takes about 460 ns to drain at a
+thirteenth of the core path, so a frame can reach admission that long after its last
+byte.
 
 3 Requirements and review findings
 ==================================
@@ -651,6 +672,11 @@ behind a burst of broadcasts                                         copies comp
 Overload with preemptable channels  flood_preempt,                   Buffer Manager section 5.1 and Port MAC
 in use, no transmit underrun        flood_preempt_off (large build)  sections 3.1 and 3.2. Copies lost only
                                                                      where the statistics count them.
+Every FRAME_PORT_LIMIT value legal, flood_limit_max,                 Buffer Manager sections 5.1 and 8. A write
+no transmit underrun                flood_limit_low,                 of 15 reads back 10, and at a limit of 1
+                                    flood_short_default              every port sends.
+Frame starts at the sizes that      flood_short (large build),       Frames of 97 to 160 bytes with preemption
+drain fastest, no transmit underrun flood_short_default              on every port.
 =================================== ================================ ==========================================
 
 4 Measurements
