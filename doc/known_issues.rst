@@ -69,6 +69,12 @@ listed in the following table.
        the same time to the picosecond, so the reader's order is not the
        cause. The cause is not located (Arnhem-TSN Buffer Manager, section
        5.1, whose bound this breaks).
+   * - ``top-large-flood_limit_max``, ``top-default-flood_short_default``
+     - ``FRAME_PORT_LIMIT`` written 15 reads back 15, where the tests
+       require 10 (Arnhem-TSN Buffer Manager, section 5.1). The reader keeps
+       a limit above 10 (section 4.4 below). The floods themselves pass at
+       seed 1 with no underrun, every copy delivered or counted, and the pcap
+       decode passing.
 
 2 Features not yet built
 ========================
@@ -522,6 +528,14 @@ not fixed.
   against its port budget, not as one path.
 * A frame that arrives with an R-tag keeps its received number and is never
   renumbered by a sequence generator.
+* A port is busy while either channel has a frame in progress, and a busy
+  port starts the frame of its other channel at any time. A port whose two
+  channels both hold frames can therefore stay busy from frame to frame,
+  and while ``FRAME_PORT_LIMIT`` such ports are busy no idle port starts a
+  frame. No bound on that wait is specified. In ``flood_limit_low`` (limit 1,
+  seed 1, counted every 16 cycles) two ports had sent four flood copies when
+  24 of the 1,051 had left, and another only when 503 had. The test checks
+  only that every port sends four copies by the end of the flood.
 
 4.5 Queue manager and scheduler
 -------------------------------
@@ -640,6 +654,12 @@ not fixed.
 4.7 Testbench
 -------------
 
+* The scoreboard lets a copy overtake another of its class only if their
+  frames completed within 100 ns, but a twelve-port flood runs the write
+  path behind. In ``flood_limit_low`` (seed 1) a copy to port 7 left ahead
+  of one whose frame had completed 136 ns earlier on another port, so the
+  tests of the frame port limit allow 600 ns. ``flood_preempt`` and
+  ``flood_preempt_off`` keep 100 ns and can fail the same way.
 * ``gate_timing`` assumes that ``OPER_GATE_STATES`` and ``CURRENT_TIME``
   are sampled in the same cycle of a register read. ``gate_shaper`` keeps
   its wide tolerances (3.1% of the line for DWRR, 1.3% for CBS), and its
