@@ -71,10 +71,13 @@ listed in the following table.
        5.1, whose bound this breaks).
    * - ``top-large-flood_limit_max``, ``top-default-flood_short_default``
      - ``FRAME_PORT_LIMIT`` written 15 reads back 15, where the tests
-       require 10 (Arnhem-TSN Buffer Manager, section 5.1). The reader keeps
-       a limit above 10 (section 4.4 below). The floods themselves pass at
-       seed 1 with no underrun, every copy delivered or counted, and the pcap
-       decode passing.
+       require 10 (Arnhem-TSN Buffer Manager, section 5.1), because the
+       reader keeps a limit above 10 (section 4.4 below). Apart from that
+       check, ``flood_short_default`` passes at seeds 1 to 3 and
+       ``flood_limit_max`` at seed 1. At seeds 2 and 3 of
+       ``flood_limit_max``, where the kept limit lets all twelve ports start
+       frames, a transmit FIFO runs empty inside a frame
+       (``a_no_underrun``, port 11 at 90.4 us and port 8 at 96.0 us).
 
 2 Features not yet built
 ========================
