@@ -653,12 +653,6 @@ not fixed.
 4.7 Testbench
 -------------
 
-* The scoreboard lets a copy overtake another of its class only if their
-  frames completed within 100 ns, but a twelve-port flood runs the write
-  path behind. In ``flood_limit_low`` (seed 1) a copy to port 7 left ahead
-  of one whose frame had completed 136 ns earlier on another port, so the
-  tests of the frame port limit allow 600 ns. ``flood_preempt`` and
-  ``flood_preempt_off`` keep 100 ns and can fail the same way.
 * ``gate_timing`` assumes that ``OPER_GATE_STATES`` and ``CURRENT_TIME``
   are sampled in the same cycle of a register read. ``gate_shaper`` keeps
   its wide tolerances (3.1% of the line for DWRR, 1.3% for CBS), and its

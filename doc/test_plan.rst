@@ -98,7 +98,10 @@ port must match a copy waiting in one of that port's class queues, so
 classes may interleave. Within a class, a copy may overtake another only if
 their frames completed within 100 ns of each other, because the completion
 order of frames that end on different ports at nearly the same time is not
-visible at the pins. A copy that admission or a reset may lose is marked as
+visible at the pins. The twelve-port flood tests allow 600 ns, because a
+frame completes when its last word leaves its 16-word receive FIFO, and a full
+FIFO takes about 460 ns to drain at a thirteenth of the core path while the
+write path of twelve ports runs behind. A copy that admission or a reset may lose is marked as
 such, and only such a copy may be missing. Every other copy must have left
 when the test drains, and any frame that matches no copy is an error.
 Frames to the CPU are also checked for their ingress port, trap reason and,

@@ -211,11 +211,11 @@ package arn_tb_overload_tests_pkg;
     localparam int FLOOD_FRAMES      = 18;
     localparam int BROADCAST_PERCENT = 40;
     localparam int MAX_SUM           = FLOOD_FRAMES * NUM_DEST;
-    // A frame completes when its last word leaves its 16-word receive FIFO,
-    // which waits for the other busy channels' words on the write path (up to
-    // 16 x 12 cycles at twelve ports). Completion order can therefore differ
-    // from the order of the last bytes by more than the default window.
-    localparam longint FLOOD_REORDER_PS  = 500_000;
+    // A frame completes when its last word leaves its 16-word receive FIFO.
+    // While the write path of twelve ports runs behind, a full FIFO takes
+    // about 460 ns to drain at a thirteenth of the core path, so completion
+    // order can differ from the order of the last bytes by that much.
+    localparam longint FLOOD_REORDER_PS  = 600_000;
 
     bit             preempt;
     bit             pmac_zero;

@@ -14,12 +14,6 @@ package arn_tb_read_tests_pkg;
   localparam logic [23:0] BM_FRAME_PORT_LIMIT = BM_BASE + 24'h01C;
   localparam int          FRAME_PORT_MAX      = 10;
 
-  // Copies of one class may leave out of completion order by this much. A
-  // full 16-word receive FIFO takes about 460 ns to drain at a thirteenth
-  // of the core path, so a frame can reach admission that long after its
-  // last byte while the write path of twelve ports runs behind.
-  localparam longint REORDER_PS = 600_000;
-
   // ---------------------------------------------------------------------------
   // Flood with a frame port limit and a frame size range
   // ---------------------------------------------------------------------------
@@ -64,7 +58,6 @@ package arn_tb_read_tests_pkg;
     endfunction
 
     virtual task run();
-      scoreboard.reorder_ps = REORDER_PS;
       if (limit > 0) set_limit();
       super.run();
       if (least_copies > 0) check_starts();
