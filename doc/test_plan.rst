@@ -588,6 +588,44 @@ The flood tests read ``+overload_pmac_zero``, which keeps every PMAC_MASK at
 it checks the accounting of missing copies on a flood that uses one channel
 of each port.
 
+The tests of the frame FIFOs under floods run on the large build. They are
+listed in the following table.
+
+======================== ============================================================ ===============================================
+Test                     Checks                                                       Cover points
+======================== ============================================================ ===============================================
+reserved_flood           Twelve ports, PMAC_MASK 0x02 on ports 1 to 11. Port 0 sends  Express FIFO at its room threshold with
+                         200 64-byte class 0 broadcasts back to back, which are       reserved copies arriving every few cycles.
+                         express copies at ports 1 to 11, while ports 1 to 11 each
+                         send 200 64-byte class 7 unicast back to back to another of
+                         them, one stream per egress port. Every class 7 copy is
+                         delivered and ``QUEUE_DROP`` of class 7 stays at 0 on every
+                         port. The broadcast copies missing equal the class 0
+                         refusals plus the copies of frames lost at the ingress of
+                         port 0. Copies from one port to one queue leave in the order
+                         in which they were sent, and the transmit counters match the
+                         model.
+mask_write_load          The traffic of reserved_flood with PMAC_MASK 0 and the       Writes of both masks with the bulk FIFO at its
+                         broadcasts in classes 0 and 2, bulk copies at every port.    room threshold and reserved copies arriving in
+                         While they run, every 200 to 500 ns, PMAC_MASK of a random   the cycles after each write.
+                         port of 1 to 11 is written with 0 or a value with bits 0 and
+                         2 set, or PRIORITY_MASK with bit 7 set and bits 0 and 2
+                         clear, so each write moves a class without traffic.
+                         ``FIFO_LEVEL`` read before each write shows the bulk FIFO
+                         within four entries of full in at least half of the reads,
+                         over at least 30 writes. Then the checks of reserved_flood.
+residence_reserved_burst Twelve ports, PMAC_MASK 0x01 on every port, preemption       Eight trials, each in its own eighth of the
+                         verified on one egress port. While a 9,212-byte class 0      egress clock period and at a random point in
+                         frame is on that line, every port but one completes a        the first 5.5 us of the long frame. A reserved
+                         64-byte class 1 broadcast in the 40 ns before the last port  copy behind about 120 express copies.
+                         completes a 64-byte class 7 unicast to the egress port. The
+                         worst residence of the unicast over eight trials is within
+                         the limit of section 4, with the other checks of
+                         residence_burst.
+residence_express_burst  As residence_reserved_burst with the unicast in class 4,     An express copy behind express broadcasts.
+                         an express copy at the egress port, against the same limit.
+======================== ============================================================ ===============================================
+
 3 Requirements and review findings
 ==================================
 

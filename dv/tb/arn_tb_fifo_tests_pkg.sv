@@ -1,0 +1,511 @@
+// =============================================================================
+// arn_tb_fifo_tests_pkg.sv : frame FIFO room and copy order under floods
+// =============================================================================
+
+package arn_tb_fifo_tests_pkg;
+  import arn_pkg::*;
+  import arn_ref_frame_pkg::*;
+  import arn_ref_model_pkg::*;
+  import arn_tb_bfm_pkg::*;
+  import arn_tb_env_pkg::*;
+  import arn_tb_tests_pkg::*;
+  import arn_tb_overload_tests_pkg::arn_copy_ledger;
+  import arn_tb_overload_tests_pkg::frame_id;
+
+  // ---------------------------------------------------------------------------
+  // Registers and sizes
+  // ---------------------------------------------------------------------------
+  localparam logic [23:0] QM_PRIORITY_MASK   = QM_BASE + 24'h0000;
+  localparam logic [7:0]  PRIORITY_MASK_INIT = 8'hC0;
+  localparam int          FRAME_FIFO_DEPTH   = 2 * NUM_PORTS + 1 + 4;
+  localparam int          ROOM_ENTRIES       = 4;
+  localparam logic [47:0] BROADCAST          = 48'hFFFF_FFFF_FFFF;
+
+  // ---------------------------------------------------------------------------
+  // Copy ledger with queue order
+  // ---------------------------------------------------------------------------
+  // Every frame of a flood is noted with its class. Copies of one ingress
+  // port to one egress queue must leave in the order in which the port sent
+  // them, which is the order of their frame ids.
+  class arn_fifo_ledger extends arn_copy_ledger;
+    int     source_port[longint];
+    int     source_class[longint];
+    longint last_id[NUM_PORTS][NUM_DEST][NUM_CLASSES];
+    int     order_errors;
+
+    function new(arn_scoreboard board);
+      super.new(board);
+    endfunction
+
+    function void note(arn_frame item, int tclass);
+      source_port[longint'(item.id)]  = item.ingress_port;
+      source_class[longint'(item.id)] = tclass;
+    endfunction
+
+    virtual function void egress_frame(arn_observed item);
+      longint id;
+      bit     seen_before;
+      int     port;
+      int     tclass;
+      id          = frame_id(item.data);
+      seen_before = delivered.exists(id) && delivered[id][item.port];
+      super.egress_frame(item);
+      if (seen_before || !source_port.exists(id)) return;
+      if (!delivered.exists(id) || !delivered[id][item.port]) return;
+      port   = source_port[id];
+      tclass = source_class[id];
+      if (id <= last_id[port][item.port][tclass]) begin
+        order_errors++;
+        scoreboard.error($sformatf(
+            "frame %0d from port %0d left port %0d in class %0d after frame %0d of the same queue",
+            id, port, item.port, tclass, last_id[port][item.port][tclass]));
+      end else begin
+        last_id[port][item.port][tclass] = id;
+      end
+    endfunction
+
+    // Copies expected, delivered and frames with a copy of the class
+    function void totals(int tclass, output longint expected_copies, output longint delivered_copies,
+                         output longint frames);
+      expected_copies  = 0;
+      delivered_copies = 0;
+      frames           = 0;
+      foreach (source_class[id]) begin
+        bit [NUM_DEST-1:0] want;
+        bit [NUM_DEST-1:0] got;
+        if (source_class[id] != tclass) continue;
+        want              = expected.exists(id) ? expected[id] : '0;
+        got               = delivered.exists(id) ? delivered[id] : '0;
+        expected_copies  += $countones(want);
+        delivered_copies += $countones(got & want);
+        frames++;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Flood base: one port floods broadcasts, the others send class 7 unicast
+  // ---------------------------------------------------------------------------
+  // Port 0 sends 64-byte broadcasts back to back while ports 1 to 11 each
+  // send 64-byte class 7 unicast back to back to another of those ports, a
+  // rotation, so each egress port gets one class 7 stream at its own line
+  // rate. Broadcast copies may be refused, class 7 copies never.
+  virtual class arn_fifo_flood_test extends arn_tb_traffic_test;
+    localparam int FLOOD_PORT = 0;
+
+    int             frames_per_port;
+    arn_fifo_ledger ledger;
+    int             stream_dest[NUM_PORTS];
+    longint         drops_before[NUM_DEST][NUM_CLASSES];
+    longint         ingress_lost_before;
+
+    function new(arn_tb_env test_env, int frames, longint watchdog);
+      super.new(test_env, watchdog);
+      frames_per_port = frames;
+    endfunction
+
+    task attach_ledger();
+      ledger = new(scoreboard);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.drivers[p].listener  = ledger;
+        env.monitors[p].listener = ledger;
+      end
+      env.cpu_master.listener     = ledger;
+      env.cpu_slave.listener      = ledger;
+      env.cpu_slave.ready_percent = 100;
+    endtask
+
+    task read_drops(output longint drops[NUM_DEST][NUM_CLASSES]);
+      for (int d = 0; d < NUM_DEST; d++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          env.read_counter(d, STAT_QUEUE_DROP + c, drops[d][c]);
+        end
+      end
+    endtask
+
+    // Frames of the flooding port lost whole at ingress
+    task read_ingress_lost(output longint lost);
+      longint value;
+      lost = 0;
+      env.read_counter(FLOOD_PORT, STAT_RX_OVERFLOW, value);
+      lost += value;
+      env.read_counter(FLOOD_PORT, STAT_RX_OTHER_ERROR, value);
+      lost += value;
+      env.read_counter(FLOOD_PORT, STAT_RX_QUEUE_FULL, value);
+      lost += value;
+    endtask
+
+    function void pick_streams();
+      int shift;
+      shift = $urandom_range(1, NUM_PORTS - 2);
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        stream_dest[p] = 1 + (p - 1 + shift) % (NUM_PORTS - 1);
+      end
+    endfunction
+
+    function void queue_frame(int port, logic [47:0] dest, int tclass);
+      arn_frame item;
+      item              = build_frame(dest, station(port, 0), 64, 1, tclass);
+      item.ingress_port = port;
+      item.ready_ps     = $time;
+      ledger.note(item, tclass);
+      env.send(item);
+    endfunction
+
+    // Broadcast classes are taken in turn from flood_classes
+    function void queue_flood(const ref int flood_classes[$]);
+      for (int i = 0; i < frames_per_port; i++) begin
+        queue_frame(FLOOD_PORT, BROADCAST, flood_classes[i % flood_classes.size()]);
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < frames_per_port; i++) queue_frame(p, station(stream_dest[p], 0), 7);
+      end
+    endfunction
+
+    task begin_flood();
+      read_drops(drops_before);
+      read_ingress_lost(ingress_lost_before);
+      scoreboard.lossy_port[FLOOD_PORT] = 1;
+    endtask
+
+    // Class 7 copies all delivered and none refused. Missing broadcast copies
+    // are the refusals plus the copies of frames lost at ingress.
+    task account(const ref int flood_classes[$]);
+      longint drops[NUM_DEST][NUM_CLASSES];
+      longint lost;
+      longint expected_copies;
+      longint delivered_copies;
+      longint frames;
+      longint refused;
+      longint flood_expected;
+      longint flood_delivered;
+      longint flood_refused;
+      longint flood_frames;
+
+      scoreboard.lossy_port[FLOOD_PORT] = 0;
+      read_drops(drops);
+      read_ingress_lost(lost);
+      lost -= ingress_lost_before;
+
+      ledger.totals(7, expected_copies, delivered_copies, frames);
+      refused = 0;
+      for (int d = 0; d < NUM_DEST; d++) begin
+        refused += drops[d][7] - drops_before[d][7];
+        check(drops[d][7] == drops_before[d][7], $sformatf(
+              "port %0d: %0d class 7 copies refused at admission", d,
+              drops[d][7] - drops_before[d][7]));
+      end
+      check(frames == (NUM_PORTS - 1) * frames_per_port, $sformatf(
+            "%0d class 7 frames noted, %0d sent", frames, (NUM_PORTS - 1) * frames_per_port));
+      check(expected_copies == frames, $sformatf(
+            "the model gives %0d copies to %0d class 7 unicast frames", expected_copies, frames));
+      check(delivered_copies == expected_copies, $sformatf(
+            "%0d of %0d class 7 copies delivered", delivered_copies, expected_copies));
+
+      flood_expected  = 0;
+      flood_delivered = 0;
+      flood_refused   = 0;
+      flood_frames    = 0;
+      foreach (flood_classes[i]) begin
+        longint e;
+        longint g;
+        longint f;
+        bit     repeated;
+        repeated = 0;
+        for (int j = 0; j < i; j++) repeated |= flood_classes[j] == flood_classes[i];
+        if (repeated) continue;
+        ledger.totals(flood_classes[i], e, g, f);
+        flood_expected  += e;
+        flood_delivered += g;
+        flood_frames    += f;
+        for (int d = 0; d < NUM_DEST; d++) begin
+          flood_refused += drops[d][flood_classes[i]] - drops_before[d][flood_classes[i]];
+        end
+      end
+      check(flood_frames == frames_per_port && flood_expected > 0, $sformatf(
+            "%0d broadcast frames noted with %0d copies, %0d sent", flood_frames,
+            flood_expected, frames_per_port));
+      if (flood_frames > 0) begin
+        check(flood_expected - flood_delivered ==
+              flood_refused + lost * (flood_expected / flood_frames), $sformatf(
+              "%0d broadcast copies missing, %0d refused at admission and %0d frames lost at ingress of %0d copies each",
+              flood_expected - flood_delivered, flood_refused, lost, flood_expected / flood_frames));
+      end
+      check(ledger.order_errors == 0, $sformatf("%0d copies left out of queue order",
+                                                ledger.order_errors));
+
+      $display("FIGURE %s: class 7 %0d copies expected, %0d delivered, %0d refused; broadcasts %0d copies expected, %0d delivered, %0d refused, %0d frames lost at ingress (make top-large.%s)",
+               env.name, expected_copies, delivered_copies, refused, flood_expected,
+               flood_delivered, flood_refused, lost, env.name);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // reserved_flood: express broadcast flood beside reserved unicast
+  // ---------------------------------------------------------------------------
+  // PMAC_MASK 0x02 on ports 1 to 11 makes the class 0 broadcasts express
+  // copies there, while class 7 stays reserved through PRIORITY_MASK.
+  class arn_test_reserved_flood extends arn_fifo_flood_test;
+    localparam int FRAMES = 200;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env, FRAMES, 400_000);
+    endfunction
+
+    virtual task run();
+      int flood_classes[$];
+      flood_classes = '{0};
+
+      attach_ledger();
+      env.wait_cycles(100);
+      for (int p = 1; p < NUM_PORTS; p++) env.settings.set_pmac_mask(p, 8'h02);
+      learn_stations();
+      pick_streams();
+      $display("reserved_flood: class 7 streams to %p", stream_dest);
+
+      begin_flood();
+      queue_flood(flood_classes);
+      env.drain(400_000);
+      account(flood_classes);
+      env.check_counters(0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // mask_write_load: mask writes with the bulk FIFO at its room threshold
+  // ---------------------------------------------------------------------------
+  // The broadcasts take classes 0 and 2 in turn. Every PMAC_MASK written is
+  // 0 or has bits 0 and 2 set, and every PRIORITY_MASK has bit 7 set and
+  // bits 0 and 2 clear, so no class that carries traffic changes its FIFO
+  // while every write moves some other class.
+  class arn_test_mask_write_load extends arn_fifo_flood_test;
+    localparam int FRAMES    = 200;
+    localparam int GAP_MIN   = 90;
+    localparam int GAP_MAX   = 225;
+    localparam int MIN_WRITES = 30;
+
+    logic [7:0] pmac_values[$]     = '{8'h00, 8'h05, 8'h07, 8'h0D, 8'h3F, 8'h25};
+    logic [7:0] priority_values[$] = '{8'h80, 8'hC0, 8'hE0, 8'h90, 8'hC8, 8'hFA};
+    logic [7:0] pmac_now[NUM_PORTS];
+    logic [7:0] priority_now;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env, FRAMES, 400_000);
+    endfunction
+
+    function logic [7:0] pick_other(const ref logic [7:0] values[$], input logic [7:0] current);
+      logic [7:0] value;
+      do value = values[$urandom_range(0, values.size() - 1)]; while (value == current);
+      return value;
+    endfunction
+
+    virtual task run();
+      int     flood_classes[$];
+      int     writes;
+      int     samples;
+      int     at_threshold;
+      int     peak;
+
+      flood_classes = '{0, 2};
+      attach_ledger();
+      env.wait_cycles(100);
+      priority_now = PRIORITY_MASK_INIT;
+      for (int p = 0; p < NUM_PORTS; p++) pmac_now[p] = 8'h00;
+      learn_stations();
+      pick_streams();
+      $display("mask_write_load: class 7 streams to %p", stream_dest);
+
+      begin_flood();
+      queue_flood(flood_classes);
+
+      // Writes while the flood runs
+      writes       = 0;
+      samples      = 0;
+      at_threshold = 0;
+      peak         = 0;
+      env.wait_cycles(400);
+      while (!env.drivers[FLOOD_PORT].idle()) begin
+        logic [31:0] level;
+        int          bulk;
+        env.read(QM_FIFO_LEVEL, level);
+        bulk = int'(level[15:8]);
+        samples++;
+        if (bulk >= FRAME_FIFO_DEPTH - ROOM_ENTRIES) at_threshold++;
+        if (bulk > peak) peak = bulk;
+        if (writes % 3 == 2) begin
+          priority_now = pick_other(priority_values, priority_now);
+          env.write(QM_PRIORITY_MASK, 32'(priority_now));
+        end else begin
+          int port;
+          port           = $urandom_range(1, NUM_PORTS - 1);
+          pmac_now[port] = pick_other(pmac_values, pmac_now[port]);
+          env.settings.set_pmac_mask(port, pmac_now[port]);
+        end
+        writes++;
+        env.wait_cycles($urandom_range(GAP_MIN, GAP_MAX));
+      end
+      $display("FIGURE mask_write_load: %0d mask writes, bulk FIFO level at %0d or more in %0d of %0d reads before them, peak %0d of %0d entries (make top-large.mask_write_load)",
+               writes, FRAME_FIFO_DEPTH - ROOM_ENTRIES, at_threshold, samples, peak,
+               FRAME_FIFO_DEPTH);
+      check(writes >= MIN_WRITES, $sformatf("only %0d mask writes during the flood", writes));
+      check(2 * at_threshold >= samples, $sformatf(
+            "bulk FIFO at its room threshold in only %0d of %0d reads", at_threshold, samples));
+
+      env.drain(400_000);
+      account(flood_classes);
+      env.write(QM_PRIORITY_MASK, 32'(PRIORITY_MASK_INIT));
+      env.check_counters(0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // residence_reserved_burst: unicast residence behind express broadcasts
+  // ---------------------------------------------------------------------------
+  // PMAC_MASK 0x01 on every port and preemption on the egress port. While a
+  // 9,212-byte class 0 frame is on the egress line, every port but one
+  // completes a 64-byte class 1 broadcast in the 40 ns before the last port
+  // completes a 64-byte unicast to the egress port. The class 1 copies are
+  // express copies everywhere. The unicast is class 7 (reserved) or class 4
+  // (express).
+  class arn_test_residence_reserved_burst extends arn_test_residence;
+    localparam int     TRIALS        = 8;
+    localparam int     LONG_BYTES    = 9212;
+    localparam int     BURST_CLASS   = 1;
+    localparam longint WINDOW_PS     = 40_000;
+    localparam longint BURST_LEAD_PS = 5_500_000;
+    localparam longint LAST_BYTE_PS  = 8 * XGMII_PERIOD_PS;
+
+    string label;
+    int    unicast_class;
+    int    egress;
+
+    function new(arn_tb_env test_env, string test_label, int tclass);
+      super.new(test_env, 1);
+      arn_tb_env::watchdog_cycles = 600_000 + 3 * NUM_CELLS;
+      label         = test_label;
+      unicast_class = tclass;
+    endfunction
+
+    function void queue_at(arn_frame item, int port, longint ready_ps);
+      item.ingress_port = port;
+      item.start_lane   = 0;
+      item.ready_ps     = ready_ps;
+      env.send(item);
+    endfunction
+
+    task burst_trial(int trial, longint phase_ps, output real residence_ns);
+      int       long_port;
+      int       unicast_port;
+      int       reassembled;
+      longint   target_ps;
+      arn_frame long_frame;
+      arn_frame unicast;
+      arn_frame broadcasts[$];
+
+      residence_ns = -1.0;
+      long_port    = (egress + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
+      do begin
+        unicast_port = $urandom_range(0, NUM_PORTS - 1);
+      end while (unicast_port == egress || unicast_port == long_port);
+      env.set_clock_phase(unicast_port, egress, phase_ps);
+      reassembled = env.monitors[egress].reassembled;
+
+      // Long preemptable frame on the egress line
+      long_frame = build_frame(station(egress, 0), station(long_port, 0), LONG_BYTES);
+      queue_at(long_frame, long_port, $time);
+      while (env.monitors[egress].busy_bytes() <= 16) env.wait_cycles(1);
+      env.wait_cycles($urandom_range(0, int'(BURST_LEAD_PS)) / 2222);
+
+      // Broadcasts end one to five words before the unicast
+      target_ps = $time + 100_000;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        arn_frame item;
+        if (p == unicast_port) continue;
+        item = build_frame(BROADCAST, station(p, 0), 64, 1, BURST_CLASS);
+        queue_at(item, p, target_ps - LAST_BYTE_PS -
+                 longint'($urandom_range(int'(XGMII_PERIOD_PS), int'(WINDOW_PS - XGMII_PERIOD_PS))));
+        broadcasts.push_back(item);
+      end
+      unicast = build_frame(station(egress, 0), station(unicast_port, 0), 64, 1, unicast_class);
+      scoreboard.watch_frame = unicast;
+      scoreboard.watch_copy  = null;
+      queue_at(unicast, unicast_port, target_ps - LAST_BYTE_PS);
+
+      while (!unicast.sent) env.wait_cycles(1);
+      check(env.monitors[egress].busy_bytes() > 0, $sformatf(
+            "trial %0d: the long frame left port %0d before the unicast arrived", trial, egress));
+      foreach (broadcasts[i]) begin
+        longint lead_ps;
+        lead_ps = unicast.last_byte_ps - broadcasts[i].last_byte_ps;
+        check(broadcasts[i].sent && lead_ps >= 0 && lead_ps <= WINDOW_PS, $sformatf(
+              "trial %0d: broadcast from port %0d ended %0d ps before the unicast, outside 0 to %0d ps",
+              trial, broadcasts[i].ingress_port, lead_ps, WINDOW_PS));
+      end
+      env.drain();
+
+      check(env.monitors[egress].reassembled > reassembled, $sformatf(
+            "trial %0d: the long frame was not preempted on port %0d", trial, egress));
+      if (scoreboard.watch_copy == null) begin
+        env.error($sformatf("trial %0d: unicast not seen at port %0d", trial, egress));
+        return;
+      end
+      residence_ns = real'(scoreboard.watch_copy.seen_ps - unicast.last_byte_ps) / 1000.0;
+      $display("FIGURE %s trial %0d, class %0d from port %0d to port %0d behind port %0d and %0d class %0d broadcasts, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, make top-large.%s)",
+               label, trial, unicast_class, unicast_port, egress, long_port, broadcasts.size(),
+               BURST_CLASS, phase_ps, residence_ns, residence_ns / CORE_PERIOD_NS,
+               residence_ns / BYTE_TIME_NS, LIMIT_NS, label);
+    endtask
+
+    virtual task run();
+      verify_status_e status;
+      real            worst_ns;
+
+      env.wait_cycles(100);
+      learn_stations();
+
+      egress = $urandom_range(0, NUM_PORTS - 1);
+      for (int p = 0; p < NUM_PORTS; p++) env.settings.set_pmac_mask(p, 8'h01);
+      env.monitors[egress].answer_verify = 1;
+      env.settings.set_preemption(egress, 1);
+      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
+      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                  egress, status.name()));
+
+      // Each trial in its own slice of the egress clock period
+      worst_ns = 0.0;
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        real    residence_ns;
+        longint slice_ps;
+        slice_ps = XGMII_PERIOD_PS / TRIALS;
+        burst_trial(trial, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1), residence_ns);
+        if (residence_ns > worst_ns) worst_ns = residence_ns;
+        env.wait_cycles($urandom_range(10, 50));
+      end
+      $display("FIGURE %s worst of %0d trials: %.1f ns (class %0d), limit %.1f ns (make top-large.%s)",
+               label, TRIALS, worst_ns, unicast_class, LIMIT_NS, label);
+      check(worst_ns > 0.0, "no residence was measured");
+      check(worst_ns <= LIMIT_NS,
+            $sformatf("residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+                      worst_ns, LIMIT_NS));
+      check_merge_tx();
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  function automatic arn_tb_test create_fifo_test(string name, arn_tb_env env);
+    arn_test_reserved_flood           reserved_flood;
+    arn_test_mask_write_load          mask_write_load;
+    arn_test_residence_reserved_burst residence;
+    case (name)
+      "reserved_flood":           begin reserved_flood = new(env);   return reserved_flood;  end
+      "mask_write_load":          begin mask_write_load = new(env);  return mask_write_load; end
+      "residence_reserved_burst": begin residence = new(env, name, 7); return residence;     end
+      "residence_express_burst":  begin residence = new(env, name, 4); return residence;     end
+      default:                    return null;
+    endcase
+  endfunction
+
+endpackage
