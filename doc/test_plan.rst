@@ -605,15 +605,17 @@ reserved_flood           Twelve ports, PMAC_MASK 0x02 on ports 1 to 11. Port 0 s
                          port 0. Copies from one port to one queue leave in the order
                          in which they were sent, and the transmit counters match the
                          model.
-mask_write_load          The traffic of reserved_flood with PMAC_MASK 0 and the       Writes of both masks with the bulk FIFO at its
-                         broadcasts in classes 0 and 2, bulk copies at every port.    room threshold and reserved copies arriving in
-                         While they run, every 200 to 500 ns, PMAC_MASK of a random   the cycles after each write.
-                         port of 1 to 11 is written with 0 or a value with bits 0 and
-                         2 set, or PRIORITY_MASK with bit 7 set and bits 0 and 2
-                         clear, so each write moves a class without traffic.
-                         ``FIFO_LEVEL`` read before each write shows the bulk FIFO
-                         within four entries of full in at least half of the reads,
-                         over at least 30 writes. Then the checks of reserved_flood.
+mask_write_load          The traffic of reserved_flood with PMAC_MASK 0, except that  Writes of both masks with the bulk FIFO at its
+                         ports 0 and 1 both send broadcasts, in classes 0 and 2 in    room threshold and reserved copies arriving in
+                         turn, and ports 2 to 11 send the class 7 streams. The        the cycles after each write.
+                         broadcasts are bulk copies at every port. While they run,
+                         every 200 to 500 ns, PMAC_MASK of a random port of 1 to 11
+                         is written with 0 or a value with bits 0 and 2 set, or
+                         PRIORITY_MASK with bit 7 set and bits 0 and 2 clear, so each
+                         write moves a class without traffic. ``FIFO_LEVEL`` read
+                         before each write shows the bulk FIFO within four entries of
+                         full in at least half of the reads, over at least 30 writes.
+                         Then the checks of reserved_flood.
 residence_reserved_burst Twelve ports, PMAC_MASK 0x01 on every port, preemption       Eight trials, each in its own eighth of the
                          verified on one egress port. While a 9,212-byte class 0      egress clock period and at a random point in
                          frame is on that line, every port but one completes a        the first 5.5 us of the long frame. A reserved
@@ -689,6 +691,12 @@ behind a burst of broadcasts                                         copies comp
 Overload with preemptable channels  flood_preempt,                   Buffer Manager section 5.1 and Port MAC
 in use, no transmit underrun        flood_preempt_off (large build)  sections 3.1 and 3.2. Copies lost only
                                                                      where the statistics count them.
+Room of reserved copies under       reserved_flood, mask_write_load  Queue Manager section 2. No class 7 copy
+express and bulk floods and mask    (large build)                    refused, order of every queue kept.
+writes
+Residence of a reserved or express  residence_reserved_burst,        The limit of section 4 with 121 express
+frame behind express broadcasts     residence_express_burst (large   copies completing in the 40 ns before it.
+                                    build)
 =================================== ================================ ==========================================
 
 4 Measurements

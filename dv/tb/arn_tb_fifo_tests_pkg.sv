@@ -86,21 +86,21 @@ package arn_tb_fifo_tests_pkg;
   // ---------------------------------------------------------------------------
   // Flood base: one port floods broadcasts, the others send class 7 unicast
   // ---------------------------------------------------------------------------
-  // Port 0 sends 64-byte broadcasts back to back while ports 1 to 11 each
-  // send 64-byte class 7 unicast back to back to another of those ports, a
-  // rotation, so each egress port gets one class 7 stream at its own line
-  // rate. Broadcast copies may be refused, class 7 copies never.
+  // The first flood_ports ports send 64-byte broadcasts back to back while
+  // each other port sends 64-byte class 7 unicast back to back to another of
+  // those, a rotation, so each of them gets one class 7 stream at its own
+  // line rate. Broadcast copies may be refused, class 7 copies never.
   virtual class arn_fifo_flood_test extends arn_tb_traffic_test;
-    localparam int FLOOD_PORT = 0;
-
+    int             flood_ports;
     int             frames_per_port;
     arn_fifo_ledger ledger;
     int             stream_dest[NUM_PORTS];
     longint         drops_before[NUM_DEST][NUM_CLASSES];
     longint         ingress_lost_before;
 
-    function new(arn_tb_env test_env, int frames, longint watchdog);
+    function new(arn_tb_env test_env, int floods, int frames, longint watchdog);
       super.new(test_env, watchdog);
+      flood_ports     = floods;
       frames_per_port = frames;
     endfunction
 
@@ -123,24 +123,34 @@ package arn_tb_fifo_tests_pkg;
       end
     endtask
 
-    // Frames of the flooding port lost whole at ingress
+    // Frames of the flooding ports lost whole at ingress
     task read_ingress_lost(output longint lost);
-      longint value;
       lost = 0;
-      env.read_counter(FLOOD_PORT, STAT_RX_OVERFLOW, value);
-      lost += value;
-      env.read_counter(FLOOD_PORT, STAT_RX_OTHER_ERROR, value);
-      lost += value;
-      env.read_counter(FLOOD_PORT, STAT_RX_QUEUE_FULL, value);
-      lost += value;
+      for (int p = 0; p < flood_ports; p++) begin
+        longint value;
+        env.read_counter(p, STAT_RX_OVERFLOW, value);
+        lost += value;
+        env.read_counter(p, STAT_RX_OTHER_ERROR, value);
+        lost += value;
+        env.read_counter(p, STAT_RX_QUEUE_FULL, value);
+        lost += value;
+      end
     endtask
 
     function void pick_streams();
+      int streams;
       int shift;
-      shift = $urandom_range(1, NUM_PORTS - 2);
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        stream_dest[p] = 1 + (p - 1 + shift) % (NUM_PORTS - 1);
+      streams = NUM_PORTS - flood_ports;
+      shift   = $urandom_range(1, streams - 1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        stream_dest[p] = p < flood_ports ? -1 :
+                         flood_ports + (p - flood_ports + shift) % streams;
       end
+    endfunction
+
+    function bit flood_idle();
+      for (int p = 0; p < flood_ports; p++) if (!env.drivers[p].idle()) return 0;
+      return 1;
     endfunction
 
     function void queue_frame(int port, logic [47:0] dest, int tclass);
@@ -154,18 +164,21 @@ package arn_tb_fifo_tests_pkg;
 
     // Broadcast classes are taken in turn from flood_classes
     function void queue_flood(const ref int flood_classes[$]);
-      for (int i = 0; i < frames_per_port; i++) begin
-        queue_frame(FLOOD_PORT, BROADCAST, flood_classes[i % flood_classes.size()]);
-      end
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        for (int i = 0; i < frames_per_port; i++) queue_frame(p, station(stream_dest[p], 0), 7);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < frames_per_port; i++) begin
+          if (p < flood_ports) begin
+            queue_frame(p, BROADCAST, flood_classes[i % flood_classes.size()]);
+          end else begin
+            queue_frame(p, station(stream_dest[p], 0), 7);
+          end
+        end
       end
     endfunction
 
     task begin_flood();
       read_drops(drops_before);
       read_ingress_lost(ingress_lost_before);
-      scoreboard.lossy_port[FLOOD_PORT] = 1;
+      for (int p = 0; p < flood_ports; p++) scoreboard.lossy_port[p] = 1;
     endtask
 
     // Class 7 copies all delivered and none refused. Missing broadcast copies
@@ -182,7 +195,7 @@ package arn_tb_fifo_tests_pkg;
       longint flood_refused;
       longint flood_frames;
 
-      scoreboard.lossy_port[FLOOD_PORT] = 0;
+      for (int p = 0; p < flood_ports; p++) scoreboard.lossy_port[p] = 0;
       read_drops(drops);
       read_ingress_lost(lost);
       lost -= ingress_lost_before;
@@ -195,12 +208,13 @@ package arn_tb_fifo_tests_pkg;
               "port %0d: %0d class 7 copies refused at admission", d,
               drops[d][7] - drops_before[d][7]));
       end
-      check(frames == (NUM_PORTS - 1) * frames_per_port, $sformatf(
-            "%0d class 7 frames noted, %0d sent", frames, (NUM_PORTS - 1) * frames_per_port));
+      check(frames == (NUM_PORTS - flood_ports) * frames_per_port, $sformatf(
+            "%0d class 7 frames noted, %0d sent", frames,
+            (NUM_PORTS - flood_ports) * frames_per_port));
       check(expected_copies == frames, $sformatf(
             "the model gives %0d copies to %0d class 7 unicast frames", expected_copies, frames));
       check(delivered_copies == expected_copies, $sformatf(
-            "%0d of %0d class 7 copies delivered", delivered_copies, expected_copies));
+            "%0d of %0d class 7 copies matched at the pins", delivered_copies, expected_copies));
 
       flood_expected  = 0;
       flood_delivered = 0;
@@ -222,9 +236,9 @@ package arn_tb_fifo_tests_pkg;
           flood_refused += drops[d][flood_classes[i]] - drops_before[d][flood_classes[i]];
         end
       end
-      check(flood_frames == frames_per_port && flood_expected > 0, $sformatf(
+      check(flood_frames == flood_ports * frames_per_port && flood_expected > 0, $sformatf(
             "%0d broadcast frames noted with %0d copies, %0d sent", flood_frames,
-            flood_expected, frames_per_port));
+            flood_expected, flood_ports * frames_per_port));
       if (flood_frames > 0) begin
         check(flood_expected - flood_delivered ==
               flood_refused + lost * (flood_expected / flood_frames), $sformatf(
@@ -234,7 +248,7 @@ package arn_tb_fifo_tests_pkg;
       check(ledger.order_errors == 0, $sformatf("%0d copies left out of queue order",
                                                 ledger.order_errors));
 
-      $display("FIGURE %s: class 7 %0d copies expected, %0d delivered, %0d refused; broadcasts %0d copies expected, %0d delivered, %0d refused, %0d frames lost at ingress (make top-large.%s)",
+      $display("FIGURE %s: class 7 %0d copies expected, %0d matched at the pins, %0d refused, broadcasts %0d copies expected, %0d matched at the pins, %0d refused, %0d frames lost at ingress (make top-large.%s)",
                env.name, expected_copies, delivered_copies, refused, flood_expected,
                flood_delivered, flood_refused, lost, env.name);
     endtask
@@ -249,7 +263,7 @@ package arn_tb_fifo_tests_pkg;
     localparam int FRAMES = 200;
 
     function new(arn_tb_env test_env);
-      super.new(test_env, FRAMES, 400_000);
+      super.new(test_env, 1, FRAMES, 400_000);
     endfunction
 
     virtual task run();
@@ -274,7 +288,9 @@ package arn_tb_fifo_tests_pkg;
   // ---------------------------------------------------------------------------
   // mask_write_load: mask writes with the bulk FIFO at its room threshold
   // ---------------------------------------------------------------------------
-  // The broadcasts take classes 0 and 2 in turn. Every PMAC_MASK written is
+  // Ports 0 and 1 flood, so the bulk FIFO stays at its room threshold with
+  // the class 7 streams of ports 2 to 11 expanded first. The broadcasts take
+  // classes 0 and 2 in turn. Every PMAC_MASK written is
   // 0 or has bits 0 and 2 set, and every PRIORITY_MASK has bit 7 set and
   // bits 0 and 2 clear, so no class that carries traffic changes its FIFO
   // while every write moves some other class.
@@ -290,7 +306,7 @@ package arn_tb_fifo_tests_pkg;
     logic [7:0] priority_now;
 
     function new(arn_tb_env test_env);
-      super.new(test_env, FRAMES, 400_000);
+      super.new(test_env, 2, FRAMES, 400_000);
     endfunction
 
     function logic [7:0] pick_other(const ref logic [7:0] values[$], input logic [7:0] current);
@@ -324,7 +340,7 @@ package arn_tb_fifo_tests_pkg;
       at_threshold = 0;
       peak         = 0;
       env.wait_cycles(400);
-      while (!env.drivers[FLOOD_PORT].idle()) begin
+      while (!flood_idle()) begin
         logic [31:0] level;
         int          bulk;
         env.read(QM_FIFO_LEVEL, level);
