@@ -65,8 +65,8 @@ package arn_tb_fifo_tests_pkg;
     endfunction
 
     // Copies expected, delivered and frames with a copy of the class
-    function void totals(int tclass, output longint expected_copies, output longint delivered_copies,
-                         output longint frames);
+    function void totals(int tclass, output longint expected_copies,
+                         output longint delivered_copies, output longint frames);
       expected_copies  = 0;
       delivered_copies = 0;
       frames           = 0;
@@ -243,7 +243,8 @@ package arn_tb_fifo_tests_pkg;
         check(flood_expected - flood_delivered ==
               flood_refused + lost * (flood_expected / flood_frames), $sformatf(
               "%0d broadcast copies missing, %0d refused at admission and %0d frames lost at ingress of %0d copies each",
-              flood_expected - flood_delivered, flood_refused, lost, flood_expected / flood_frames));
+              flood_expected - flood_delivered, flood_refused, lost,
+              flood_expected / flood_frames));
       end
       check(ledger.order_errors == 0, $sformatf("%0d copies left out of queue order",
                                                 ledger.order_errors));
@@ -295,9 +296,9 @@ package arn_tb_fifo_tests_pkg;
   // bits 0 and 2 clear, so no class that carries traffic changes its FIFO
   // while every write moves some other class.
   class arn_test_mask_write_load extends arn_fifo_flood_test;
-    localparam int FRAMES    = 200;
-    localparam int GAP_MIN   = 90;
-    localparam int GAP_MAX   = 225;
+    localparam int FRAMES     = 200;
+    localparam int GAP_MIN    = 90;
+    localparam int GAP_MAX    = 225;
     localparam int MIN_WRITES = 30;
 
     logic [7:0] pmac_values[$]     = '{8'h00, 8'h05, 8'h07, 8'h0D, 8'h3F, 8'h25};
@@ -439,7 +440,8 @@ package arn_tb_fifo_tests_pkg;
         if (p == unicast_port) continue;
         item = build_frame(BROADCAST, station(p, 0), 64, 1, BURST_CLASS);
         queue_at(item, p, target_ps - LAST_BYTE_PS -
-                 longint'($urandom_range(int'(XGMII_PERIOD_PS), int'(WINDOW_PS - XGMII_PERIOD_PS))));
+                 longint'($urandom_range(int'(XGMII_PERIOD_PS),
+                                         int'(WINDOW_PS - XGMII_PERIOD_PS))));
         broadcasts.push_back(item);
       end
       unicast = build_frame(station(egress, 0), station(unicast_port, 0), 64, 1, unicast_class);
