@@ -257,6 +257,7 @@ TOP_TEST_PACKAGES += arn_tb_table_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_reset_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_overload_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_read_tests_pkg
+TOP_TEST_PACKAGES += arn_tb_fifo_tests_pkg
 TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
 
 top-build-%:

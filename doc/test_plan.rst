@@ -612,6 +612,46 @@ behind, a full 16-word receive FIFO takes about 460 ns to drain at a
 thirteenth of the core path, so a frame can reach admission that long after its last
 byte.
 
+The tests of the frame FIFOs under floods run on the large build. They are
+listed in the following table.
+
+======================== ============================================================ ===============================================
+Test                     Checks                                                       Cover points
+======================== ============================================================ ===============================================
+reserved_flood           Twelve ports, PMAC_MASK 0x02 on ports 1 to 11. Port 0 sends  Express FIFO at its room threshold with
+                         200 64-byte class 0 broadcasts back to back, which are       reserved copies arriving every few cycles.
+                         express copies at ports 1 to 11, while ports 1 to 11 each
+                         send 200 64-byte class 7 unicast back to back to another of
+                         them, one stream per egress port. Every class 7 copy is
+                         delivered and ``QUEUE_DROP`` of class 7 stays at 0 on every
+                         port. The broadcast copies missing equal the class 0
+                         refusals plus the copies of frames lost at the ingress of
+                         port 0. Copies from one port to one queue leave in the order
+                         in which they were sent, and the transmit counters match the
+                         model.
+mask_write_load          The traffic of reserved_flood with PMAC_MASK 0, except that  Writes of both masks with the bulk FIFO at its
+                         ports 0 and 1 both send broadcasts, in classes 0 and 2 in    room threshold and reserved copies arriving in
+                         turn, and ports 2 to 11 send the class 7 streams. The        the cycles after each write.
+                         broadcasts are bulk copies at every port. While they run,
+                         every 200 to 500 ns, PMAC_MASK of a random port of 1 to 11
+                         is written with 0 or a value with bits 0 and 2 set, or
+                         PRIORITY_MASK with bit 7 set and bits 0 and 2 clear, so each
+                         write moves a class without traffic. ``FIFO_LEVEL`` read
+                         before each write shows the bulk FIFO within four entries of
+                         full in at least half of the reads, over at least 30 writes.
+                         Then the checks of reserved_flood.
+residence_reserved_burst Twelve ports, PMAC_MASK 0x01 on every port, preemption       Eight trials, each in its own eighth of the
+                         verified on one egress port. While a 9,212-byte class 0      egress clock period and at a random point in
+                         frame is on that line, every port but one completes a        the first 5.5 us of the long frame. A reserved
+                         64-byte class 1 broadcast in the 40 ns before the last port  copy behind about 120 express copies.
+                         completes a 64-byte class 7 unicast to the egress port. The
+                         worst residence of the unicast over eight trials is within
+                         the limit of section 4, with the other checks of
+                         residence_burst.
+residence_express_burst  As residence_reserved_burst with the unicast in class 4,     An express copy behind express broadcasts.
+                         an express copy at the egress port, against the same limit.
+======================== ============================================================ ===============================================
+
 3 Requirements and review findings
 ==================================
 
@@ -680,6 +720,12 @@ no transmit underrun                flood_limit_low,                 of 15 reads
                                     flood_short_default              every port sends.
 Frame starts at the sizes that      flood_short (large build),       Frames of 97 to 160 bytes with preemption
 drain fastest, no transmit underrun flood_short_default              on every port.
+Room of reserved copies under       reserved_flood, mask_write_load  Queue Manager section 2. No class 7 copy
+express and bulk floods and mask    (large build)                    refused, order of every queue kept.
+writes
+Residence of a reserved or express  residence_reserved_burst,        The limit of section 4 with 121 express
+frame behind express broadcasts     residence_express_burst (large   copies completing in the 40 ns before it.
+                                    build)
 =================================== ================================ ==========================================
 
 4 Measurements
