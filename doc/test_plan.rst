@@ -605,13 +605,6 @@ The flood tests read ``+overload_pmac_zero``, which keeps every PMAC_MASK at
 it checks the accounting of missing copies on a flood that uses one channel
 of each port.
 
-The tests of the frame port limit (flood_limit_max to flood_limit_low) let a
-copy overtake another of its class if their frames completed within 600 ns
-rather than 100 ns (section 1.2). While the write path of twelve ports runs
-behind, a full 16-word receive FIFO takes about 460 ns to drain at a
-thirteenth of the core path, so a frame can reach admission that long after its last
-byte.
-
 The tests of the frame FIFOs under floods run on the large build. They are
 listed in the following table.
 
