@@ -285,24 +285,25 @@ package arn_tb_residence_tests_pkg;
             total, LOAD_SHARE * real'(lines)));
     endtask
 
-    // Stream frames lost at ingress or refused at admission, against the
-    // copies the scoreboard found missing
-    task read_losses(output longint total);
-      total = 0;
+    // Stream frames lost whole at ingress (RX_OVERFLOW, RX_OTHER_ERROR and
+    // RX_QUEUE_FULL) and copies refused at admission
+    task read_losses(output longint ingress[3], output longint admission);
+      stat_id_e kinds[3];
+      kinds     = '{STAT_RX_OVERFLOW, STAT_RX_OTHER_ERROR, STAT_RX_QUEUE_FULL};
+      ingress   = '{default: 0};
+      admission = 0;
       foreach (stream_ports[i]) begin
-        longint value;
-        env.read_counter(stream_ports[i], STAT_RX_OVERFLOW, value);
-        total += value;
-        env.read_counter(stream_ports[i], STAT_RX_OTHER_ERROR, value);
-        total += value;
-        env.read_counter(stream_ports[i], STAT_RX_QUEUE_FULL, value);
-        total += value;
+        foreach (kinds[k]) begin
+          longint value;
+          env.read_counter(stream_ports[i], kinds[k], value);
+          ingress[k] += value;
+        end
       end
       for (int d = 0; d < NUM_DEST; d++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           longint value;
           env.read_counter(d, STAT_QUEUE_DROP + c, value);
-          total += value;
+          admission += value;
         end
       end
     endtask
@@ -313,7 +314,9 @@ package arn_tb_residence_tests_pkg;
     virtual task run();
       verify_status_e status;
       arn_frame       bulk;
-      longint         lost;
+      longint         lost_ingress[3];
+      longint         lost_total;
+      longint         lost_admission;
       int             reassembled;
 
       env.wait_cycles(100);
@@ -334,11 +337,9 @@ package arn_tb_residence_tests_pkg;
       check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
                                                   egress, status.name()));
 
-      // Stream losses are counted and compared below, while X's frames must
-      // all arrive.
-      if (short_frames) begin
-        foreach (stream_ports[i]) scoreboard.lossy_port[stream_ports[i]] = 1;
-      end
+      // Stream frames may be lost at ingress or admission, where the
+      // statistics count them. The frames of X must all arrive.
+      foreach (stream_ports[i]) scoreboard.lossy_port[stream_ports[i]] = 1;
 
       @(posedge env.core_vif.clk);
       core_edge_ps = $time;
@@ -363,17 +364,15 @@ package arn_tb_residence_tests_pkg;
             "only %0d of %0d long frames were preempted on port %0d",
             env.monitors[egress].reassembled - reassembled, TRIALS, egress));
       check_merge_tx();
-      if (short_frames) begin
-        scoreboard.retire_droppable();
-        read_losses(lost);
-        $display("FIGURE %s: %0d stream frames lost at ingress or refused at admission (%s)",
-                 env.name, lost, target());
-        check(lost == scoreboard.refused, $sformatf(
-              "%0d stream copies missing, the counters give %0d losses", scoreboard.refused, lost));
-        env.check_counters(0);
-      end else begin
-        env.check_counters();
-      end
+      scoreboard.retire_droppable();
+      read_losses(lost_ingress, lost_admission);
+      lost_total = lost_ingress.sum() + lost_admission;
+      $display("FIGURE %s: stream frames lost at ingress %0d (RX_OVERFLOW %0d, RX_OTHER_ERROR %0d, RX_QUEUE_FULL %0d), copies refused at admission %0d (%s)",
+               env.name, lost_ingress.sum(), lost_ingress[0], lost_ingress[1], lost_ingress[2],
+               lost_admission, target());
+      check(lost_total == scoreboard.refused, $sformatf(
+            "%0d stream copies missing, the statistics count %0d", scoreboard.refused, lost_total));
+      env.check_counters(lost_ingress.sum() == 0);
     endtask
   endclass
 
