@@ -571,6 +571,27 @@ flood_preempt       Twelve ports (large build), every PMAC_MASK random,         
                     lost at ingress.
 flood_preempt_off   As flood_preempt with ``MM_CONTROL`` left at 0, so           Overload with PMAC_MASK set and preemption
                     preemptable classes leave whole with SMD-E.                  off.
+residence_loaded    Default and large builds. One egress port E preempts classes Last byte of each express frame in its own
+                    0 to 3 with verification answered by the partner, and        eighth of the core clock period, class 7 in
+                    carries a 9,216-byte class 0 frame from port X in each of    trial ``t`` and class 5 in trial ``t + 4``,
+                    eight trials. The other ports receive a chain of line-rate   each in the first 5.7 us of the long frame.
+                    streams of untagged unicast frames of 1,500 to 9,000 bytes,  A frame queued for every port but E, and as
+                    of class 0 to 3 by the default priority of their ingress     many reading as ``FRAME_PORT_LIMIT`` allows.
+                    port, from E through the remaining ports to X, so every port
+                    but E transmits. The first frame of each stream is its
+                    longest, so no egress waits for a frame still arriving. In
+                    each trial X completes a 64-byte class 7 frame to E and
+                    later a class 5 frame, while the long frame is on the line.
+                    Each residence must be within the limit of section 4, and
+                    the loaded lines must carry between them at least 95% of
+                    the lines that ``FRAME_PORT_LIMIT`` lets the reader serve
+                    besides E. Every long frame is preempted. Stream frames may
+                    be lost at ingress or admission, and the copies missing
+                    must equal the losses that the statistics count.
+                    ``MM_FRAG_TX`` and ``MM_HOLD`` as for mm_mixed.
+residence_starts    As residence_loaded on the large build, with streams of      Frame starts on every port channel but E's
+                    frames of 64 to 200 bytes, so that the other ports start a   while the express frames start.
+                    frame every 67 to 176 ns.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
@@ -651,6 +672,9 @@ behind a burst of broadcasts                                         copies comp
 Overload with preemptable channels  flood_preempt,                   Buffer Manager section 5.1 and Port MAC
 in use, no transmit underrun        flood_preempt_off (large build)  sections 3.1 and 3.2. Copies lost only
                                                                      where the statistics count them.
+Residence of an express frame       residence_loaded (default and    The limit of section 4 with every other
+with every other port               large builds), residence_starts  port transmitting long frames, or starting
+transmitting                        (large build)                    frames of 64 to 200 bytes.
 =================================== ================================ ==========================================
 
 4 Measurements
@@ -667,6 +691,15 @@ swept over the egress clock period, the worst of eight trials behind a
 port was 152.1 ns in ``make top-default.residence_idle``. The residence is measured from the cycle
 that carries the last FCS byte at the receive pins to the cycle that carries
 the start character at the transmit pins.
+
+With every port but the egress port transmitting, the worst residences of
+eight trials were 180.4 ns (class 7) and 174.1 ns (class 5) in
+``make top-default.residence_loaded``, 197.6 ns (class 7) and 184.9 ns
+(class 5) in ``make top-large.residence_loaded``, and 178.6 ns (class 7) and
+197.8 ns (class 5) in ``make top-large.residence_starts``, each with seed 1.
+In the twelve-port runs the eleven loaded ports carried 10.06 lines between
+them with long frames and 11.00 lines with short ones. With long frames, 9
+stream frames were lost whole at the receive FIFO (``RX_OVERFLOW``).
 
 The throughput tests print the frames a second and the frame bits a second
 of every port and of the switch. The line share of a port counts the
