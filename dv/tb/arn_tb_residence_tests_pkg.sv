@@ -293,10 +293,17 @@ package arn_tb_residence_tests_pkg;
       ingress   = '{default: 0};
       admission = 0;
       foreach (stream_ports[i]) begin
+        longint port_total;
+        port_total = 0;
         foreach (kinds[k]) begin
           longint value;
           env.read_counter(stream_ports[i], kinds[k], value);
           ingress[k] += value;
+          port_total += value;
+        end
+        if (port_total > 0) begin
+          $display("port %0d: %0d stream frames lost at ingress, the stream to port %0d",
+                   stream_ports[i], port_total, stream_dest[stream_ports[i]]);
         end
       end
       for (int d = 0; d < NUM_DEST; d++) begin
