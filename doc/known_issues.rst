@@ -471,6 +471,13 @@ not fixed.
   at ingress. IEEE 802.1Q maps priority to class per egress port, which
   the design does not do for priorities or internal priority values.
 * Forwarding and policing add 7 core cycles to every frame.
+* In the twelve-port build, eleven ports receiving frames of 1,500 to
+  9,000 bytes at line rate lose some of them whole at the receive FIFO
+  (``RX_OVERFLOW``), 9 frames on six ports with seed 1 and 8 with seed 2
+  of about 300 (``make top-large.residence_loaded``). The same load on the
+  eight-port build, and frames of 64 to 200 bytes on twelve ports
+  (``make top-large.residence_starts``), lose none. The cause is not
+  located. The test counts these losses and does not fail on them.
 
 4.4 Buffer manager and FRER
 ---------------------------
@@ -541,7 +548,14 @@ not fixed.
   ports with no copy ahead, although the worst measured residence is
   172.9 ns (``make top-default.residence_busy``) and 220.0 ns at twelve
   ports behind 132 bulk copies (``make top-large.residence_burst``). These
-  figures are derived from the documents and not run.
+  figures are derived from the documents and not run. With every other port
+  transmitting, the worst measured residence is 180.4 ns at eight ports and
+  197.8 ns at twelve (``make top-default.residence_loaded`` and
+  ``make top-large.residence_starts``, seed 1). The other channels start
+  their frames at random times there, not in the cycle of the express
+  frame's start, and the worst lies about 12 core cycles above the
+  residence with quiet ports, against the 103 cycles of both arbitration
+  terms at twelve ports, so those terms were not reached.
 * A frame that completes during the three cycles after a write of
   PRIORITY_MASK or a PMAC_MASK needs room in both frame FIFOs for each copy,
   so a reserved copy of a class that the write does not move is refused
