@@ -30,15 +30,15 @@ package arn_tb_residence_tests_pkg;
   // ingress port's default priority, so a copy leaves with the length it
   // arrived with and the egress keeps pace with its ingress.
   class arn_test_residence_loaded extends arn_test_residence_burst;
-    localparam longint CORE_PERIOD_FS  = 2_222_222;
+    localparam longint CORE_PERIOD_FS     = 2_222_222;
     localparam longint PLACE_TOLERANCE_FS = 5_000;
-    localparam longint FIRST_LEAD_PS   = 2_500_000;
-    localparam longint SECOND_LEAD_PS  = 2_500_000;
-    localparam longint SECOND_LEAST_PS = 200_000;
+    localparam longint FIRST_LEAD_PS      = 2_500_000;
+    localparam longint SECOND_LEAD_PS     = 2_500_000;
+    localparam longint SECOND_LEAST_PS    = 200_000;
     localparam int     START_LIMIT_CYCLES = 20_000;
     localparam int     SEEN_LIMIT_CYCLES  = 10_000;
-    localparam real    LOAD_SHARE      = 0.95;
-    localparam int     EXPRESS_CLASS[2] = '{7, 5};
+    localparam real    LOAD_SHARE         = 0.95;
+    localparam int     EXPRESS_CLASS[2]   = '{7, 5};
 
     bit                short_frames;
     int                smallest;
@@ -88,7 +88,8 @@ package arn_tb_residence_tests_pkg;
         loaded_ports.push_back(chain[i+1]);
       end
       $display("streams: %s frames of %0d to %0d bytes, chain %p, egress %0d, express from %0d",
-               short_frames ? "short" : "long", smallest, largest, chain, egress, express_port);
+               short_frames ? string'("short") : string'("long"), smallest, largest, chain, egress,
+               express_port);
     endfunction
 
     // The first frame of a stream is its longest, so the egress lags by one
