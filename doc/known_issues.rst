@@ -474,8 +474,11 @@ not fixed.
 * In the twelve-port build, eleven ports receiving frames of 1,500 to
   9,000 bytes at line rate lose some of them whole at the receive FIFO
   (``RX_OVERFLOW``), 9 frames on six ports with seed 1 and 8 with seed 2
-  of about 300 (``make top-large.residence_loaded``). The same load on the
-  eight-port build, and frames of 64 to 200 bytes on twelve ports
+  of about 300 (``make top-large.residence_loaded``). With seed 1 the
+  losses came in three bursts, each taking frames of two to five ports that
+  started within 0.5 us of each other, so the writes of several ports at
+  once were held for longer than their receive FIFOs hold. The same load
+  on the eight-port build, and frames of 64 to 200 bytes on twelve ports
   (``make top-large.residence_starts``), lose none. The cause is not
   located. The test counts these losses and does not fail on them.
 
