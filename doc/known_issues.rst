@@ -472,12 +472,12 @@ not fixed.
   the design does not do for priorities or internal priority values.
 * Forwarding and policing add 7 core cycles to every frame.
 * In the twelve-port build, eleven ports receiving frames of 1,500 to
-  9,000 bytes at line rate lose some of them whole at the receive FIFO
+  9,000 bytes at line rate lose some of them at a full receive FIFO
   (``RX_OVERFLOW``), 9 frames on six ports with seed 1 and 8 with seed 2
   of about 300 (``make top-large.residence_loaded``). With seed 1 the
   losses came in three bursts, each taking frames of two to five ports that
-  started within 0.5 us of each other, so the writes of several ports at
-  once were held for longer than their receive FIFOs hold. The same load
+  started within 0.5 us of each other, which points to the writes of
+  several ports being held at the same time. The same load
   on the eight-port build, and frames of 64 to 200 bytes on twelve ports
   (``make top-large.residence_starts``), lose none. The cause is not
   located. The test counts these losses and does not fail on them.

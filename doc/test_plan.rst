@@ -699,7 +699,7 @@ eight trials were 180.4 ns (class 7) and 174.1 ns (class 5) in
 197.8 ns (class 5) in ``make top-large.residence_starts``, each with seed 1.
 In the twelve-port runs the eleven loaded ports carried 10.06 lines between
 them with long frames and 11.00 lines with short ones. With long frames, 9
-stream frames were lost whole at the receive FIFO (``RX_OVERFLOW``).
+stream frames were lost at a full receive FIFO (``RX_OVERFLOW``).
 
 The throughput tests print the frames a second and the frame bits a second
 of every port and of the switch. The line share of a port counts the
