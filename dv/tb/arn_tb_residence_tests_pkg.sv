@@ -286,7 +286,7 @@ package arn_tb_residence_tests_pkg;
             total, LOAD_SHARE * real'(lines)));
     endtask
 
-    // Stream frames lost whole at ingress (RX_OVERFLOW, RX_OTHER_ERROR and
+    // Stream frames lost at ingress (RX_OVERFLOW, RX_OTHER_ERROR and
     // RX_QUEUE_FULL) and copies refused at admission
     task read_losses(output longint ingress[3], output longint admission);
       stat_id_e kinds[3];
