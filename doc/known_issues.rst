@@ -480,6 +480,16 @@ not fixed.
   at ingress. IEEE 802.1Q maps priority to class per egress port, which
   the design does not do for priorities or internal priority values.
 * Forwarding and policing add 7 core cycles to every frame.
+* In the twelve-port build, eleven ports receiving frames of 1,500 to
+  9,000 bytes at line rate lose some of them at a full receive FIFO
+  (``RX_OVERFLOW``), 9 frames on six ports with seed 1 and 8 with seed 2
+  of about 300 (``make top-large.residence_loaded``). With seed 1 the
+  losses came in three bursts, each taking frames of two to five ports that
+  started within 0.5 us of each other, which points to the writes of
+  several ports being held at the same time. The same load
+  on the eight-port build, and frames of 64 to 200 bytes on twelve ports
+  (``make top-large.residence_starts``), lose none. The cause is not
+  located. The test counts these losses and does not fail on them.
 
 4.4 Buffer manager and FRER
 ---------------------------
@@ -561,7 +571,14 @@ not fixed.
   worst measured residence is 172.9 ns (``make top-default.residence_busy``)
   and 220.0 ns at twelve ports behind 132 bulk copies
   (``make top-large.residence_burst``). These figures are derived from the
-  documents and not run.
+  documents and not run. With every other port transmitting, the worst
+  measured residence is 180.4 ns at eight ports and 197.8 ns at twelve
+  (``make top-default.residence_loaded`` and ``make
+  top-large.residence_starts``, seed 1). The other channels start their
+  frames at random times there, not in the cycle of the express frame's
+  start, and the worst lies about 12 core cycles above the residence with
+  quiet ports, against the 103 cycles of both arbitration terms at twelve
+  ports, so those terms were not reached.
 * A twelve-port flood with PMAC_MASK 0x02 on ports 1 to 11, one port sending
   64-byte class-0 frames and eleven ports of class-7 unicast at line rate, is
   reasoned and not run at the top level. Its class-0 copies are express and
