@@ -69,6 +69,17 @@ listed in the following table.
        the same time to the picosecond, so the reader's order is not the
        cause. The cause is not located (Arnhem-TSN Buffer Manager, section
        5.1, whose bound this breaks).
+   * - ``top-large-residence_express_burst``
+     - Twelve ports, PMAC_MASK 0x01 on every port. A class-4 unicast, express
+       at its egress port but outside PRIORITY_MASK, waits in the express
+       frame FIFO behind the 121 copies of eleven class-1 broadcasts that
+       completed in the 40 ns before it, and its worst residence over eight
+       trials is 688.6 ns against 381.1 ns (seed 1). Expansion takes one
+       copy a cycle at most, so no order within the express FIFO can keep
+       such a copy within the target. Classes with time-critical express
+       streams belong in PRIORITY_MASK (Arnhem-TSN Queue Manager, section
+       2.3), and the class-7 case of ``top-large.residence_reserved_burst``
+       passes.
    * - ``top-large-flood_limit_max``, ``top-default-flood_short_default``
      - ``FRAME_PORT_LIMIT`` written 15 reads back 15, where the tests
        require 10 (Arnhem-TSN Buffer Manager, section 5.1), because the
@@ -559,12 +570,14 @@ not fixed.
 * An express copy of a class outside PRIORITY_MASK waits in expansion for
   every reserved and express copy delivered before it, at up to two cycles
   each, so for such a class the residence target is not a bound. With
-  PMAC_MASK 0x01 on every port of the default build, 13 class-1 broadcasts
-  completing together put 91 express copies ahead of a class-4 unicast,
-  which then takes at least 393 ns against 381.1 ns. The rule for software
-  sets every class with time-critical express streams in PRIORITY_MASK
-  (Arnhem-TSN Queue Manager, section 2.3). This figure is derived from the
-  documents and not run.
+  PMAC_MASK 0x01 on every port of the twelve-port build, eleven class-1
+  broadcasts completing in the 40 ns before a class-4 unicast put 121
+  express copies ahead of it, and its residence is 688.6 ns against
+  381.1 ns (``make top-large.residence_express_burst``, listed in section
+  1). The rule for software sets every class with time-critical express
+  streams in PRIORITY_MASK (Arnhem-TSN Queue Manager, section 2.3), and a
+  class-7 unicast behind the same burst meets the target (``make
+  top-large.residence_reserved_burst``).
 * The latency terms of the selection-to-pins path (Egress Scheduler,
   section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
   and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
@@ -579,12 +592,6 @@ not fixed.
   start, and the worst lies about 12 core cycles above the residence with
   quiet ports, against the 103 cycles of both arbitration terms at twelve
   ports, so those terms were not reached.
-* A twelve-port flood with PMAC_MASK 0x02 on ports 1 to 11, one port sending
-  64-byte class-0 frames and eleven ports of class-7 unicast at line rate, is
-  reasoned and not run at the top level. Its class-0 copies are express and
-  are refused at the express FIFO's own threshold, while the class-7 copies
-  use the reserved FIFO, which is expanded first. Only the unit case
-  ``express flood`` of ``make unit-qm`` checks the separation.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
 * An event prepared before a configuration change was planned takes
