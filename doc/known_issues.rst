@@ -74,9 +74,9 @@ listed in the following table.
        at its egress port but outside PRIORITY_MASK, waits in the express
        frame FIFO behind the 121 copies of eleven class-1 broadcasts that
        completed in the 40 ns before it, and its worst residence over eight
-       trials is 688.6 ns against 381.1 ns (seed 1). Expansion takes one
-       copy a cycle at most, so no order within the express FIFO can keep
-       such a copy within the target. Classes with time-critical express
+       trials is 688.6 ns against 381.1 ns (seed 1). The express FIFO keeps
+       the order of delivery whatever the class, and expansion takes one
+       copy a cycle at most. Classes with time-critical express
        streams belong in PRIORITY_MASK (Arnhem-TSN Queue Manager, section
        2.3), and the class-7 case of ``top-large.residence_reserved_burst``
        passes.
