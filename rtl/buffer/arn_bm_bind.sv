@@ -70,6 +70,8 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .win              (win),
   .read_hot         (read_hot),
   .started_q        (started_q),
+  .eligible         (eligible),
+  .on_line          (on_line),
   .regs_rd_frame_limit (regs_rd_frame_limit)
 );
 

@@ -214,6 +214,67 @@ module arn_bm_reader
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Frames at the pins
+  // ---------------------------------------------------------------------------
+  // A frame has reached the pins once the channel holds fewer words than were
+  // issued for the frame, counting the FIFO, the words the editor owes and
+  // the writes of the last two cycles, which tx_free_q may not show yet. The
+  // count is high by at most those writes, so a frame is never taken for one
+  // at the pins before a word of it has left the FIFO. The flag stays set to
+  // the frame's last read, also while a preempted frame waits.
+  logic [NUM_PORT_CHANNELS-1:0] write_s1;
+  logic [NUM_PORT_CHANNELS-1:0] write_s2;
+  logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
+  logic [TX_CNT_W-1:0]          frame_words_q [NUM_PORT_CHANNELS];
+  logic [TX_CNT_W:0]            held          [NUM_PORT_CHANNELS];
+  logic [NUM_PORT_CHANNELS-1:0] on_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s1 <= '0;
+      write_s2 <= '0;
+    end else begin
+      write_s1 <= edit_bm_tx_write[NUM_PORT_CHANNELS-1:0];
+      write_s2 <= write_s1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_PORT_CHANNELS; c++) begin : g_pins
+    assign held[c] = (TX_CNT_W + 1)'(TX_FIFO_DEPTH) - (TX_CNT_W + 1)'(tx_free_q[c])
+                   + (TX_CNT_W + 1)'(pending_q[c])
+                   + (TX_CNT_W + 1)'(write_s1[c]) + (TX_CNT_W + 1)'(write_s2[c]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        at_pins_q[c]     <= 1'b0;
+        frame_words_q[c] <= '0;
+      end else begin
+        if (read_hot[c] && !started_q[c]) begin
+          at_pins_q[c]     <= 1'b0;
+          frame_words_q[c] <= TX_CNT_W'(extra[c]);
+        end else begin
+          if (read_hot[c] && !at_pins_q[c]) begin
+            frame_words_q[c] <= frame_words_q[c] + TX_CNT_W'(extra[c]);
+          end
+          if (started_q[c] && (held[c] < (TX_CNT_W + 1)'(frame_words_q[c]))) begin
+            at_pins_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // One channel of a port is on the line at a time. While the express frame
+  // is at the pins, the preemptable one waits, also when the preemptable
+  // channel's words have moved on to the MAC's own queue.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      on_line[2*p]   = started_q[2*p] && at_pins_q[2*p];
+      on_line[2*p+1] = started_q[2*p+1] && at_pins_q[2*p+1] && !on_line[2*p];
+    end
+  end
+
   // The editor holds the first word of a frame whose edit removes bytes until
   // the next cell arrives, so that read writes nothing and the last read also
   // writes the tail word. Counting the held word as pending would rank the
@@ -258,12 +319,14 @@ module arn_bm_reader
   // ---------------------------------------------------------------------------
   // Service order
   // ---------------------------------------------------------------------------
-  // The port channel with the most room left wins. Ties go to the first
-  // channel at or after the one that follows the last port channel served,
-  // so idle ports, which all show the same room, take turns. The room metrics
-  // are compared pairwise a cycle ahead and the order registered, so a pick
-  // uses the metrics and the turn of the previous cycle. The order only
-  // ranks channels that pass the room test of the current cycle.
+  // A channel on the line goes ahead of every channel that is only filling.
+  // Within each group the channel with the most room left wins. Ties go to
+  // the first channel at or after the one that follows the last port channel
+  // served, so idle ports, which all show the same room, take turns. The
+  // groups and room metrics are compared pairwise a cycle ahead and the order
+  // registered, so a pick uses the groups, metrics and turn of the previous
+  // cycle. The order only ranks channels that pass the room test of the
+  // current cycle.
   metric_t                                               metric [NUM_PORT_CHANNELS];
   logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
   chan_t                                                 last_port_q;
@@ -277,6 +340,24 @@ module arn_bm_reader
   end
 
   // On a tie the lower channel goes first unless the turn lies between them.
+  logic [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] room_ahead;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+      for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
+        if (i < j) begin
+          room_ahead[i][j] = (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && !(before_turn[i] && !before_turn[j]));
+        end else if (i > j) begin
+          room_ahead[i][j] = (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && before_turn[j] && !before_turn[i]);
+        end else begin
+          room_ahead[i][j] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
@@ -287,15 +368,8 @@ module arn_bm_reader
     end else begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
         for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
-          if (i < j) begin
-            ahead_q[i][j] <= (metric[i] > metric[j])
-                          || ((metric[i] == metric[j]) && !(before_turn[i] && !before_turn[j]));
-          end else if (i > j) begin
-            ahead_q[i][j] <= (metric[i] > metric[j])
-                          || ((metric[i] == metric[j]) && before_turn[j] && !before_turn[i]);
-          end else begin
-            ahead_q[i][j] <= 1'b1;
-          end
+          ahead_q[i][j] <= (on_line[i] && !on_line[j])
+                        || ((on_line[i] == on_line[j]) && room_ahead[i][j]);
         end
       end
     end

@@ -25,6 +25,8 @@ module arn_bm_reader_checker
   input logic [2*NUM_PORTS-1:0]        win,
   input logic [NUM_CHANNELS-1:0]       read_hot,
   input logic [NUM_CHANNELS-1:0]       started_q,
+  input logic [NUM_CHANNELS-1:0]       eligible,
+  input logic [2*NUM_PORTS-1:0]        on_line,
   input logic [LIMIT_W-1:0]            regs_rd_frame_limit
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -48,6 +50,20 @@ module arn_bm_reader_checker
       if (!busy && (read_hot[2*p] || read_hot[2*p+1])) begin
         idle_port_start = 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frames on the line first
+  // ---------------------------------------------------------------------------
+  // The order is registered, so it ranks by the groups of the previous cycle.
+  logic [2*NUM_PORTS-1:0] on_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      on_line_q <= '0;
+    end else begin
+      on_line_q <= on_line;
     end
   end
 
@@ -80,6 +96,11 @@ module arn_bm_reader_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     bm_edit_valid |-> bm_edit_word.bytes != '0 && 32'(bm_edit_word.bytes) <= WORD_BYTES
                       && (bm_edit_word.last || 32'(bm_edit_word.bytes) == WORD_BYTES));
+
+  a_line_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |(win & ~on_line_q) |-> !(|(eligible[2*NUM_PORTS-1:0] & on_line_q)))
+  else $error("filling channel read while a channel on the line was eligible");
 
   a_frame_start_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

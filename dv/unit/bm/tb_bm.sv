@@ -38,6 +38,14 @@ module tb_bm;
   localparam int LINE_PERIOD    = 6;
   localparam int OVERLOAD_LIMIT = 5;
   localparam int START_WORDS    = 4;
+  // line mix case: both channels of every port carry frames, every port line
+  // takes a word every MIX_PERIOD cycles, and MIX_BROADCAST percent of the
+  // frames go to every port and the CPU
+  localparam int MIX_PERIOD     = 8;
+  localparam int MIX_LIMIT      = 15;
+  localparam int MIX_FRAMES     = 24;
+  localparam int MIX_WINDOW     = 4000;
+  localparam int MIX_BROADCAST  = 40;
   // release engine closed-segment FIFO, held by admission one entry early
   localparam int CLOSED_DEPTH   = 32;
 
@@ -76,7 +84,8 @@ module tb_bm;
     MODE_ALTERNATE,
     MODE_LAST_CELLS,
     MODE_LOWER,
-    MODE_MULTICAST_FULL
+    MODE_MULTICAST_FULL,
+    MODE_LINE_MIX
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -211,6 +220,11 @@ module tb_bm;
   int          line_next [NUM_PORTS];
   int          line_started [NUM_PORTS];
   int          line_words;
+  int          line_channel [NUM_PORTS];
+  int          line_held [NUM_PORTS];
+  int          line_sent [NUM_PORTS];
+  int          line_cuts;
+  bit          mix_preempt;
 
   // statistics
   int          words_written;
@@ -351,6 +365,11 @@ module tb_bm;
         frame.dest_mask = 1 << 1;
         frame.tclass    = 5;
         last_cells_frames++;
+      end
+      MODE_LINE_MIX: begin
+        frame.length    = $urandom_range(1500, 60);
+        frame.dest_mask = ($urandom_range(99) < MIX_BROADCAST) ? ((1 << NUM_DEST) - 1)
+                                                              : (1 << $urandom_range(NUM_PORTS - 1));
       end
       MODE_MULTICAST_FULL: begin
         frame.length    = $urandom_range(1518, 60);
@@ -789,7 +808,9 @@ module tb_bm;
         copy.edit    = edit_t'({$urandom, $urandom});
         copy.out_words = edited_words(copy.frame.length, copy.edit);
         copy.delta     = edit_delta(copy.edit);
-        if (mode == MODE_OVERLOAD && !copy.discard) line_frames[channel].push_back(copy.out_words);
+        if ((mode == MODE_OVERLOAD || mode == MODE_LINE_MIX) && !copy.discard) begin
+          line_frames[channel].push_back(copy.out_words);
+        end
         channel_jobs[channel].push_back(copy);
         outstanding[channel]++;
         qm_bm_job_valid                  = 1'b1;
@@ -1002,12 +1023,18 @@ module tb_bm;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       drained_recent[c][1] = drained_recent[c][0];
       drained_recent[c][0] = 0;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (mode == MODE_OVERLOAD && c < CPU_CHANNEL) begin
         if (c % 2 == 0) drive_line(c);
+      end else if (mode == MODE_LINE_MIX && c < CPU_CHANNEL) begin
+        if (c % 2 == 0) drive_port_line(c / 2);
       end else if (occupancy[c] > 0 && $urandom_range(99) < drain_percent[c]) begin
         occupancy[c]--;
         drained_recent[c][0] = 1;
       end
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
       // the room counts a write one cycle after the reader has seen it
       // reported, and a drain two cycles late
       tx_free[c] = 6'(TX_DEPTH - occupancy[c] + written[c] + tx_write_before[c]
@@ -1041,6 +1068,77 @@ module tb_bm;
     line_left[port]--;
     line_next[port] = step + LINE_PERIOD;
     if (line_left[port] == 0) line_sending[port] = 1'b0;
+  endtask
+
+  // A port line of the line mix case sends the frames of both its channels,
+  // a word every MIX_PERIOD cycles and a gap of one period between frames. A
+  // channel's frame starts under the same rule as in the overload case.
+  // Without preemption the channels take turns when both are ready. With
+  // preemption the express channel goes first, and a ready express frame cuts
+  // in on a preemptable frame that has sent and still holds two words, which
+  // resumes after it. A word that is due and not there is an underrun.
+  function automatic bit line_ready(int channel);
+    if (line_frames[channel].size() == 0) return 1'b0;
+    return occupancy[channel] >= START_WORDS || occupancy[channel] >= line_frames[channel][0];
+  endfunction
+
+  task automatic line_start(int port, int channel);
+    line_sending[port] = 1'b1;
+    line_channel[port] = channel;
+    line_left[port]    = line_frames[channel].pop_front();
+    line_sent[port]    = 0;
+    line_started[port]++;
+  endtask
+
+  task automatic drive_port_line(int port);
+    int express;
+    int pmac;
+    int channel;
+    express = 2 * port;
+    pmac    = 2 * port + 1;
+    if (step < line_next[port]) return;
+
+    // preemption
+    if (mix_preempt && line_sending[port] && line_channel[port] == pmac && line_ready(express)
+        && line_sent[port] >= 2 && line_left[port] >= 2) begin
+      line_held[port]    = line_left[port];
+      line_sending[port] = 1'b0;
+      line_cuts++;
+    end
+
+    // next frame
+    if (!line_sending[port]) begin
+      if (line_held[port] > 0 && !line_ready(express)) begin
+        line_sending[port] = 1'b1;
+        line_channel[port] = pmac;
+        line_left[port]    = line_held[port];
+        line_sent[port]    = 2;
+        line_held[port]    = 0;
+      end else if (line_ready(express) && (mix_preempt || line_channel[port] != express
+                                           || !line_ready(pmac))) begin
+        line_start(port, express);
+      end else if (line_held[port] == 0 && line_ready(pmac)) begin
+        line_start(port, pmac);
+      end else begin
+        return;
+      end
+    end
+
+    channel = line_channel[port];
+    if (occupancy[channel] == 0) begin
+      fail($sformatf("line mix: channel %0d ran empty with %0d words of its frame left",
+                     channel, line_left[port]));
+    end
+    occupancy[channel]--;
+    drained_recent[channel][0] = 1;
+    line_words++;
+    line_sent[port]++;
+    line_left[port]--;
+    line_next[port] = step + MIX_PERIOD;
+    if (line_left[port] == 0) begin
+      line_sending[port] = 1'b0;
+      line_next[port]    = step + MIX_PERIOD;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1498,6 +1596,12 @@ module tb_bm;
     run_overload();
     check_quiet("overload");
 
+    // frames at the pins while the other channel of every port fills
+    run_line_mix(1'b0);
+    check_quiet("line mix");
+    run_line_mix(1'b1);
+    check_quiet("line mix preempt");
+
     // port channels of equal room taking turns, run only with +tie_turns as
     // a check of its own
     if ($test$plusargs("tie_turns")) begin
@@ -1643,6 +1747,60 @@ module tb_bm;
     read_floor = (step - start_step) * limit * 9 / (LINE_PERIOD * 10);
     if (words_read - read_before < read_floor) fail("reads fell below the drain at the limit");
     drain("overload");
+    reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line mix
+  // ---------------------------------------------------------------------------
+  // Frames of 60 to 1,500 bytes to every port wait on closed queues, then all
+  // open at once with FRAME_PORT_LIMIT at MIX_LIMIT. Both channels of every
+  // port take jobs, so while one channel's frame is at the pins the other
+  // fills behind it, and each channel fills its next frame ahead of its start.
+  // No frame at the pins may run dry.
+  task automatic run_line_mix(bit preempt);
+    int start_step;
+    int read_before;
+    int queued;
+    string name;
+    name = preempt ? "line mix preempt" : "line mix";
+    mode = MODE_LINE_MIX;
+    default_controls();
+    discard_percent = 0;
+    job_percent     = 100;
+    mix_preempt     = preempt;
+    reg_write(ADDR_FRAME_PORT_LIMIT, MIX_LIMIT);
+    expect_reg(ADDR_FRAME_PORT_LIMIT, MIX_LIMIT, "FRAME_PORT_LIMIT");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line_sending[p] = 1'b0;
+      line_channel[p] = 2 * p + 1;
+      line_held[p]    = 0;
+      line_next[p]    = 0;
+      line_started[p] = 0;
+    end
+    line_words = 0;
+    line_cuts  = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+    writes_on = 1'b1;
+    queued    = 0;
+    while (queued < MIX_FRAMES * NUM_PORTS) begin
+      run_steps(100);
+      queued = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) queued += queue_copies[q].size();
+      if (step > WATCHDOG / 2) fail($sformatf("%s: frames never queued", name));
+    end
+    read_before = words_read;
+    start_step  = step;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+    run_steps(MIX_WINDOW);
+    drain(name);
+    $display("%s: %0d words read and %0d sent in %0d cycles, %0d cuts, frames started %p",
+             name, words_read - read_before, line_words, step - start_step, line_cuts,
+             line_started);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (line_started[p] == 0) fail($sformatf("%s: port %0d started no frame", name, p));
+    end
+    if (preempt && line_cuts == 0) fail("line mix preempt: no frame was cut");
     reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
   endtask
 
