@@ -72,6 +72,7 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .started_q        (started_q),
   .eligible         (eligible),
   .on_line          (on_line),
+  .fill_urgent      (fill_urgent),
   .regs_rd_frame_limit (regs_rd_frame_limit)
 );
 

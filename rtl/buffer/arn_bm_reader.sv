@@ -46,6 +46,7 @@ module arn_bm_reader
   localparam int NUM_PORT_CHANNELS = 2 * NUM_PORTS;
   localparam int CREDIT_W          = $clog2(RELEASE_B_DEPTH + 1);
   localparam int CPU_WAIT_W        = $clog2(CPU_SHARE);
+  localparam int FILL_WAIT_W       = $clog2(FILL_SHARE);
 
   typedef logic signed [TX_CNT_W:0] metric_t;
 
@@ -222,13 +223,15 @@ module arn_bm_reader
   // the writes of the last two cycles, which tx_free_q may not show yet. The
   // count is high by at most those writes, so a frame is never taken for one
   // at the pins before a word of it has left the FIFO. The flag stays set to
-  // the frame's last read, also while a preempted frame waits.
+  // the frame's last read, also while a preempted frame waits. Such a channel
+  // is on the line.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
   logic [TX_CNT_W-1:0]          frame_words_q [NUM_PORT_CHANNELS];
   logic [TX_CNT_W:0]            held          [NUM_PORT_CHANNELS];
   logic [NUM_PORT_CHANNELS-1:0] on_line;
+  logic [NUM_PORT_CHANNELS-1:0] line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,13 +268,13 @@ module arn_bm_reader
     end
   end
 
-  // One channel of a port is on the line at a time. While the express frame
-  // is at the pins, the preemptable one waits, also when the preemptable
-  // channel's words have moved on to the MAC's own queue.
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      on_line[2*p]   = started_q[2*p] && at_pins_q[2*p];
-      on_line[2*p+1] = started_q[2*p+1] && at_pins_q[2*p+1] && !on_line[2*p];
+  assign on_line = started_q[NUM_PORT_CHANNELS-1:0] & at_pins_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q <= '0;
+    end else begin
+      line_q <= on_line;
     end
   end
 
@@ -315,6 +318,19 @@ module arn_bm_reader
   assign cpu_work   = job_valid[CPU_CHANNEL]
                    && (is_discard[CPU_CHANNEL] || room_ok[CPU_CHANNEL]);
   assign cpu_urgent = cpu_wait_q >= CPU_WAIT_W'(CPU_SHARE - 1);
+
+  // ---------------------------------------------------------------------------
+  // Fill share
+  // ---------------------------------------------------------------------------
+  // Cycles since a port channel that is not on the line was last served,
+  // counted while one is eligible. At FILL_SHARE - 1 the channels on the
+  // line step aside for one pick, so a frame start is never held for long.
+  logic                    fill_ready;
+  logic                    fill_urgent;
+  logic [FILL_WAIT_W-1:0]  fill_wait_q;
+
+  assign fill_ready  = |(eligible[NUM_PORT_CHANNELS-1:0] & ~line_q);
+  assign fill_urgent = fill_ready && (fill_wait_q >= FILL_WAIT_W'(FILL_SHARE - 1));
 
   // ---------------------------------------------------------------------------
   // Service order
@@ -381,6 +397,7 @@ module arn_bm_reader
   // The CPU channel is served when no port channel can be, or when its share
   // is due.
   logic [NUM_PORT_CHANNELS-1:0] win;
+  logic [NUM_PORT_CHANNELS-1:0] contend;
   logic                         port_valid;
   chan_t                        port_pick;
   logic                         pick_valid;
@@ -389,10 +406,11 @@ module arn_bm_reader
   logic [NUM_CHANNELS-1:0]      pick_hot;
 
   always_comb begin
+    contend = eligible[NUM_PORT_CHANNELS-1:0] & ~(fill_urgent ? line_q : '0);
     for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
-      win[i] = eligible[i];
+      win[i] = contend[i];
       for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
-        if (j != i && eligible[j] && !ahead_q[i][j]) begin
+        if (j != i && contend[j] && !ahead_q[i][j]) begin
           win[i] = 1'b0;
         end
       end
@@ -422,6 +440,18 @@ module arn_bm_reader
         cpu_wait_q <= '0;
       end else if (cpu_work && !cpu_urgent) begin
         cpu_wait_q <= cpu_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait_q <= '0;
+    end else begin
+      if (|(win & ~line_q) && !pick_cpu) begin
+        fill_wait_q <= '0;
+      end else if (fill_ready && !fill_urgent) begin
+        fill_wait_q <= fill_wait_q + 1'b1;
       end
     end
   end

@@ -27,6 +27,7 @@ module arn_bm_reader_checker
   input logic [NUM_CHANNELS-1:0]       started_q,
   input logic [NUM_CHANNELS-1:0]       eligible,
   input logic [2*NUM_PORTS-1:0]        on_line,
+  input logic                          fill_urgent,
   input logic [LIMIT_W-1:0]            regs_rd_frame_limit
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -99,7 +100,7 @@ module arn_bm_reader_checker
 
   a_line_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |(win & ~on_line_q) |-> !(|(eligible[2*NUM_PORTS-1:0] & on_line_q)))
+    |(win & ~on_line_q) && !fill_urgent |-> !(|(eligible[2*NUM_PORTS-1:0] & on_line_q)))
   else $error("filling channel read while a channel on the line was eligible");
 
   a_frame_start_limit :

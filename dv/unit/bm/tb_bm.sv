@@ -270,6 +270,7 @@ module tb_bm;
 
   // frames cut for lack of a cell
   int          last_cells_frames;
+  bit          last_cells_fill;
   int          cut_frames;
   int          cut_words;
 
@@ -469,6 +470,7 @@ module tb_bm;
     case (mode)
       MODE_BALANCE: return channel == 0;
       MODE_LAST_CELLS: return (channel == 0) && (last_cells_frames < 2);
+      MODE_EXHAUST: return !(last_cells_fill && channel == 0);
       MODE_LOWER:   return channel == 0;
       MODE_LONG:    return (channel % 2 == 0) && (channel / 2 < 4) && (channel < CPU_CHANNEL);
       MODE_OVERLOAD: return (channel % 2 == 0) && (channel < CPU_CHANNEL);
@@ -2196,12 +2198,16 @@ module tb_bm;
     default_controls();
     sched_on     = 1'b0;
     record_burst = NUM_CELLS;
+    // channel 0 stays idle, so no frame of its own is in flight when the
+    // jumbo frame starts
+    last_cells_fill = 1'b1;
     writes_on    = 1'b1;
     start_step   = step;
     while (owner.num() < NUM_CELLS - NUM_CHANNELS - 100) begin
       run_steps(1);
       if (step - start_step > 4 * NUM_CELLS) fail("last cells case never filled the buffer");
     end
+    last_cells_fill   = 1'b0;
     cut_frames        = 0;
     cut_words         = 0;
     last_cells_frames = 0;
