@@ -19,6 +19,7 @@ package arn_bm_pkg;
   localparam int JOB_FIFO_DEPTH    = 2;
   localparam int CPU_SHARE         = 32;                       // reader cycles per CPU read
   localparam int FILL_SHARE        = 32;                       // reader cycles per filling read
+  localparam int LINE_LOW_WORDS    = 8;                        // words held by a short channel
   localparam int ALLOC_MARGIN      = 2;                        // cells kept out of the shared pool
   localparam int COPY_W            = $clog2(NUM_DEST + 1);
   localparam int DESC_CNT_W        = DESC_AW + 1;

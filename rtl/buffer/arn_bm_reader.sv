@@ -224,7 +224,8 @@ module arn_bm_reader
   // count is high by at most those writes, so a frame is never taken for one
   // at the pins before a word of it has left the FIFO. The flag stays set to
   // the frame's last read, also while a preempted frame waits. Such a channel
-  // is on the line.
+  // is on the line, and it is short while it holds fewer than LINE_LOW_WORDS
+  // words.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
@@ -268,7 +269,12 @@ module arn_bm_reader
     end
   end
 
-  assign on_line = started_q[NUM_PORT_CHANNELS-1:0] & at_pins_q;
+  always_comb begin
+    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
+      on_line[c] = started_q[c] && at_pins_q[c]
+                && (held[c] < (TX_CNT_W + 1)'(LINE_LOW_WORDS));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +341,7 @@ module arn_bm_reader
   // ---------------------------------------------------------------------------
   // Service order
   // ---------------------------------------------------------------------------
-  // A channel on the line goes ahead of every channel that is only filling.
+  // A channel on the line that is short goes ahead of every other channel.
   // Within each group the channel with the most room left wins. Ties go to
   // the first channel at or after the one that follows the last port channel
   // served, so idle ports, which all show the same room, take turns. The
