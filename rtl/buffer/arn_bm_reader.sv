@@ -245,7 +245,7 @@ module arn_bm_reader
   end
 
   for (genvar c = 0; c < NUM_PORT_CHANNELS; c++) begin : g_pins
-    assign held[c] = (TX_CNT_W + 1)'(TX_FIFO_DEPTH) - (TX_CNT_W + 1)'(tx_free_q[c])
+    assign held[c] = (TX_CNT_W + 1)'(PORT_TX_FIFO_DEPTH) - (TX_CNT_W + 1)'(tx_free_q[c])
                    + (TX_CNT_W + 1)'(pending_q[c])
                    + (TX_CNT_W + 1)'(write_s1[c]) + (TX_CNT_W + 1)'(write_s2[c]);
 

@@ -20,7 +20,6 @@ module tb_bm;
                                   - NUM_QUEUES * CELL_RESERVE;
   localparam int DPOOL_RESET    = NUM_DESC - NUM_QUEUES * DESC_RESERVE;
   localparam int INIT_CYCLES    = BANK_CELLS + NUM_CHANNELS;
-  localparam int TX_DEPTH       = 32;
   localparam int EDIT_LATENCY   = 3;
   localparam int LATE_STEPS     = 4;
   localparam int ALLOC_MARGIN   = 2;
@@ -1009,6 +1008,10 @@ module tb_bm;
   // ---------------------------------------------------------------------------
   // Transmit FIFOs
   // ---------------------------------------------------------------------------
+  function automatic int tx_depth(int channel);
+    return (channel == CPU_CHANNEL) ? CPU_TX_FIFO_DEPTH : PORT_TX_FIFO_DEPTH;
+  endfunction
+
   task automatic drive_tx();
     int channel;
     int written [NUM_CHANNELS];
@@ -1020,7 +1023,7 @@ module tb_bm;
       edit_bm_tx_write[channel] = 1'b1;
       occupancy[channel]++;
       written[channel] = 1;
-      if (occupancy[channel] > TX_DEPTH) fail($sformatf("transmit FIFO %0d overflow", channel));
+      if (occupancy[channel] > tx_depth(channel)) fail($sformatf("transmit FIFO %0d overflow", channel));
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       drained_recent[c][1] = drained_recent[c][0];
@@ -1039,7 +1042,7 @@ module tb_bm;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       // the room counts a write one cycle after the reader has seen it
       // reported, and a drain two cycles late
-      tx_free[c] = 6'(TX_DEPTH - occupancy[c] + written[c] + tx_write_before[c]
+      tx_free[c] = 6'(tx_depth(c) - occupancy[c] + written[c] + tx_write_before[c]
                       - drained_recent[c][0] - drained_recent[c][1]);
       tx_write_before[c] = written[c];
     end
@@ -1414,7 +1417,7 @@ module tb_bm;
     qm_bm_job        = '0;
     edit_bm_tx_write = '0;
     mgmt_bm_req      = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(TX_DEPTH);
+    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(tx_depth(c));
     step          = 0;
     next_frame_id = 0;
     shift_model   = 0;
@@ -2385,7 +2388,7 @@ module tb_bm;
     psfp_bm_rec_valid = 1'b0;
     qm_bm_job_valid  = 1'b0;
     edit_bm_tx_write = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(TX_DEPTH);
+    for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(tx_depth(c));
     reset_model();
     repeat (3) @(negedge clk);
 
