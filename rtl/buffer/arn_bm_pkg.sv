@@ -38,6 +38,7 @@ package arn_bm_pkg;
   localparam int ALLOWANCE_RESET    = MAX_FRAME_CELLS;
   localparam int SHIFT_RESET        = 0;
   localparam int FRAME_LIMIT_RESET  = 10;                      // ports read at 10 Gb/s
+  localparam int FRAME_LIMIT_MAX    = 10;                      // larger writes store this
 
   localparam int POOL_RESET  = NUM_CELLS - NUM_CHANNELS - NUM_CHANNELS * ALLOWANCE_RESET
                                - NUM_QUEUES * CELL_RESERVE_RESET;

@@ -182,6 +182,14 @@ module arn_bm_regs
   logic write_desc_reserve;
   logic write_allowance;
 
+  // Frame port limit
+  // The reads carry at most FRAME_LIMIT_MAX busy ports at line rate, so a
+  // larger value is stored as FRAME_LIMIT_MAX.
+  logic [LIMIT_W-1:0] limit_written;
+
+  assign limit_written = (mgmt_bm_req.wdata[LIMIT_W-1:0] > LIMIT_W'(FRAME_LIMIT_MAX))
+                       ? LIMIT_W'(FRAME_LIMIT_MAX) : mgmt_bm_req.wdata[LIMIT_W-1:0];
+
   assign write_ok           = access && mgmt_bm_req.write && !error;
   assign write_shift        = write_ok && (addr == ADDR_THRESHOLD_SHIFT);
   assign write_limit        = write_ok && (addr == ADDR_FRAME_PORT_LIMIT);
@@ -211,7 +219,7 @@ module arn_bm_regs
         shift_q <= mgmt_bm_req.wdata[SHIFT_W-1:0];
       end
       if (write_limit) begin
-        frame_limit_q <= mgmt_bm_req.wdata[LIMIT_W-1:0];
+        frame_limit_q <= limit_written;
       end
       if (write_index) begin
         queue_index_q <= queue_t'(mgmt_bm_req.wdata);

@@ -31,6 +31,7 @@ module tb_bm;
   // tie turns case: least words of a port channel, in percent of the mean
   localparam int TURN_FLOOR     = 95;
   localparam int LIMIT_RESET    = 10;
+  localparam int LIMIT_MAX      = 10;
   // overload case: every port line takes a word every LINE_PERIOD cycles
   // while it sends, which needs more reads than one a cycle, and the reader
   // may have frames in progress on OVERLOAD_LIMIT ports
@@ -1775,7 +1776,7 @@ module tb_bm;
     job_percent     = 100;
     mix_preempt     = preempt;
     reg_write(ADDR_FRAME_PORT_LIMIT, MIX_LIMIT);
-    expect_reg(ADDR_FRAME_PORT_LIMIT, MIX_LIMIT, "FRAME_PORT_LIMIT");
+    expect_reg(ADDR_FRAME_PORT_LIMIT, LIMIT_MAX, "FRAME_PORT_LIMIT");
     for (int p = 0; p < NUM_PORTS; p++) begin
       line_sending[p] = 1'b0;
       line_channel[p] = 2 * p + 1;
