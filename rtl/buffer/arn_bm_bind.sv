@@ -71,7 +71,7 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .read_hot         (read_hot),
   .started_q        (started_q),
   .eligible         (eligible),
-  .on_line          (on_line),
+  .rank             (rank),
   .fill_urgent      (fill_urgent),
   .regs_rd_frame_limit (regs_rd_frame_limit)
 );

@@ -19,6 +19,8 @@ package arn_bm_pkg;
   localparam int JOB_FIFO_DEPTH    = 2;
   localparam int CPU_SHARE         = 32;                       // reader cycles per CPU read
   localparam int FILL_SHARE        = 32;                       // reader cycles per filling read
+  localparam int LINE_URGENT_WORDS = 4;                        // below this a frame at the pins leads
+  localparam int START_WORDS       = 4;                        // TX_THRESHOLD at reset
   localparam int LINE_LOW_WORDS    = 8;                        // words held by a short channel
   localparam int ALLOC_MARGIN      = 2;                        // cells kept out of the shared pool
   localparam int COPY_W            = $clog2(NUM_DEST + 1);
@@ -43,6 +45,14 @@ package arn_bm_pkg;
   localparam int POOL_RESET  = NUM_CELLS - NUM_CHANNELS - NUM_CHANNELS * ALLOWANCE_RESET
                                - NUM_QUEUES * CELL_RESERVE_RESET;
   localparam int DPOOL_RESET = NUM_DESC - NUM_QUEUES * DESC_RESERVE_RESET;
+
+  // Reader service rank, highest first
+  typedef enum logic [1:0] {
+    RANK_FILL        = 2'd0,
+    RANK_LINE_SHORT  = 2'd1,
+    RANK_START       = 2'd2,
+    RANK_LINE_URGENT = 2'd3
+  } rank_t;
 
   typedef logic [QUEUE_W-1:0]     queue_t;
   typedef logic [DESC_CNT_W-1:0]  desc_count_t;

@@ -223,16 +223,12 @@ module arn_bm_reader
   // the writes of the last two cycles, which tx_free_q may not show yet. The
   // count is high by at most those writes, so a frame is never taken for one
   // at the pins before a word of it has left the FIFO. The flag stays set to
-  // the frame's last read, also while a preempted frame waits. Such a channel
-  // is on the line, and it is short while it holds fewer than LINE_LOW_WORDS
-  // words.
+  // the frame's last read, also while a preempted frame waits.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
   logic [TX_CNT_W-1:0]          frame_words_q [NUM_PORT_CHANNELS];
   logic [TX_CNT_W:0]            held          [NUM_PORT_CHANNELS];
-  logic [NUM_PORT_CHANNELS-1:0] on_line;
-  logic [NUM_PORT_CHANNELS-1:0] line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,18 +265,40 @@ module arn_bm_reader
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Service ranks
+  // ---------------------------------------------------------------------------
+  // A channel whose frame is at the pins is nearly empty below LINE_URGENT_WORDS
+  // and short below LINE_LOW_WORDS. A channel that is not at the pins and
+  // holds fewer than START_WORDS is starting a frame, and it goes ahead of the
+  // short ones so that a frame start is not held behind frames that still
+  // have words in hand.
+  rank_t [NUM_PORT_CHANNELS-1:0] rank;
+  logic  [NUM_PORT_CHANNELS-1:0] line_low;
+  logic  [NUM_PORT_CHANNELS-1:0] line_low_q;
+
   always_comb begin
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
-      on_line[c] = started_q[c] && at_pins_q[c]
-                && (held[c] < (TX_CNT_W + 1)'(LINE_LOW_WORDS));
+      logic line;
+      line = started_q[c] && at_pins_q[c];
+      if (line && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
+        rank[c] = RANK_LINE_URGENT;
+      end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))) begin
+        rank[c] = RANK_START;
+      end else if (line && (held[c] < (TX_CNT_W + 1)'(LINE_LOW_WORDS))) begin
+        rank[c] = RANK_LINE_SHORT;
+      end else begin
+        rank[c] = RANK_FILL;
+      end
+      line_low[c] = (rank[c] == RANK_LINE_URGENT) || (rank[c] == RANK_LINE_SHORT);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_q <= '0;
+      line_low_q <= '0;
     end else begin
-      line_q <= on_line;
+      line_low_q <= line_low;
     end
   end
 
@@ -328,27 +346,27 @@ module arn_bm_reader
   // ---------------------------------------------------------------------------
   // Fill share
   // ---------------------------------------------------------------------------
-  // Cycles since a port channel that is not on the line was last served,
-  // counted while one is eligible. At FILL_SHARE - 1 the channels on the
-  // line step aside for one pick, so a frame start is never held for long.
+  // Cycles since a channel whose frame is not at the pins, or which holds
+  // LINE_LOW_WORDS or more, was last served, counted while one is eligible.
+  // At FILL_SHARE - 1 the frames at the pins that hold fewer step aside for
+  // one pick, so frame starts and fills are never held for long.
   logic                    fill_ready;
   logic                    fill_urgent;
   logic [FILL_WAIT_W-1:0]  fill_wait_q;
 
-  assign fill_ready  = |(eligible[NUM_PORT_CHANNELS-1:0] & ~line_q);
+  assign fill_ready  = |(eligible[NUM_PORT_CHANNELS-1:0] & ~line_low_q);
   assign fill_urgent = fill_ready && (fill_wait_q >= FILL_WAIT_W'(FILL_SHARE - 1));
 
   // ---------------------------------------------------------------------------
   // Service order
   // ---------------------------------------------------------------------------
-  // A channel on the line that is short goes ahead of every other channel.
-  // Within each group the channel with the most room left wins. Ties go to
-  // the first channel at or after the one that follows the last port channel
-  // served, so idle ports, which all show the same room, take turns. The
-  // groups and room metrics are compared pairwise a cycle ahead and the order
-  // registered, so a pick uses the groups, metrics and turn of the previous
-  // cycle. The order only ranks channels that pass the room test of the
-  // current cycle.
+  // The higher rank wins, and within a rank the channel with the most room
+  // left. Ties go to the first channel at or after the one that follows the
+  // last port channel served, so idle ports, which all show the same room,
+  // take turns. Ranks and room metrics are compared pairwise a cycle ahead
+  // and the order registered, so a pick uses the ranks, metrics and turn of
+  // the previous cycle. The order only ranks channels that pass the room test
+  // of the current cycle.
   metric_t                                               metric [NUM_PORT_CHANNELS];
   logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
   chan_t                                                 last_port_q;
@@ -390,8 +408,8 @@ module arn_bm_reader
     end else begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
         for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
-          ahead_q[i][j] <= (on_line[i] && !on_line[j])
-                        || ((on_line[i] == on_line[j]) && room_ahead[i][j]);
+          ahead_q[i][j] <= (rank[i] > rank[j])
+                        || ((rank[i] == rank[j]) && room_ahead[i][j]);
         end
       end
     end
@@ -412,7 +430,7 @@ module arn_bm_reader
   logic [NUM_CHANNELS-1:0]      pick_hot;
 
   always_comb begin
-    contend = eligible[NUM_PORT_CHANNELS-1:0] & ~(fill_urgent ? line_q : '0);
+    contend = eligible[NUM_PORT_CHANNELS-1:0] & ~(fill_urgent ? line_low_q : '0);
     for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
       win[i] = contend[i];
       for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
@@ -454,7 +472,7 @@ module arn_bm_reader
     if (!rst_n) begin
       fill_wait_q <= '0;
     end else begin
-      if (|(win & ~line_q) && !pick_cpu) begin
+      if (|(win & ~line_low_q) && !pick_cpu) begin
         fill_wait_q <= '0;
       end else if (fill_ready && !fill_urgent) begin
         fill_wait_q <= fill_wait_q + 1'b1;

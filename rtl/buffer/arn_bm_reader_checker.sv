@@ -26,7 +26,7 @@ module arn_bm_reader_checker
   input logic [NUM_CHANNELS-1:0]       read_hot,
   input logic [NUM_CHANNELS-1:0]       started_q,
   input logic [NUM_CHANNELS-1:0]       eligible,
-  input logic [2*NUM_PORTS-1:0]        on_line,
+  input rank_t [2*NUM_PORTS-1:0]       rank,
   input logic                          fill_urgent,
   input logic [LIMIT_W-1:0]            regs_rd_frame_limit
   /* verilator lint_on UNUSEDSIGNAL */
@@ -55,16 +55,33 @@ module arn_bm_reader_checker
   end
 
   // ---------------------------------------------------------------------------
-  // Frames on the line first
+  // Service ranks
   // ---------------------------------------------------------------------------
-  // The order is registered, so it ranks by the groups of the previous cycle.
-  logic [2*NUM_PORTS-1:0] on_line_q;
+  // The order is registered, so it ranks by the ranks of the previous cycle.
+  rank_t [2*NUM_PORTS-1:0] rank_q;
+  logic                    rank_passed;
+  logic                    fill_share_won;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      on_line_q <= '0;
+      rank_q <= {(2 * NUM_PORTS){RANK_FILL}};
     end else begin
-      on_line_q <= on_line;
+      rank_q <= rank;
+    end
+  end
+
+  always_comb begin
+    rank_passed    = 1'b0;
+    fill_share_won = 1'b1;
+    for (int i = 0; i < 2 * NUM_PORTS; i++) begin
+      if (win[i]) begin
+        fill_share_won = (rank_q[i] == RANK_FILL) || (rank_q[i] == RANK_START);
+        for (int j = 0; j < 2 * NUM_PORTS; j++) begin
+          if (eligible[j] && (rank_q[j] > rank_q[i])) begin
+            rank_passed = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -98,10 +115,15 @@ module arn_bm_reader_checker
     bm_edit_valid |-> bm_edit_word.bytes != '0 && 32'(bm_edit_word.bytes) <= WORD_BYTES
                       && (bm_edit_word.last || 32'(bm_edit_word.bytes) == WORD_BYTES));
 
-  a_line_first :
+  a_rank_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |(win & ~on_line_q) && !fill_urgent |-> !(|(eligible[2*NUM_PORTS-1:0] & on_line_q)))
-  else $error("filling channel read while a channel on the line was eligible");
+    !fill_urgent |-> !rank_passed)
+  else $error("port channel read while a channel of a higher rank was eligible");
+
+  a_fill_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_urgent |-> fill_share_won)
+  else $error("fill share taken by a frame at the pins");
 
   a_frame_start_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
