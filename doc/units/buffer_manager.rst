@@ -470,15 +470,45 @@ channel is read again. Counted, it would rank the channel one word below its
 room for the whole frame, and while the transmit FIFOs are empty such a
 channel would lose every tie.
 
-Among the eligible port channels the one with the largest ``tx_free - pending``
-is served. A tie goes to the first channel at or after the one that follows
-the last port channel served, wrapping round, so ports whose FIFOs show the
-same room take turns. With every transmit FIFO drained a word a cycle and
-4,000-byte copies with random edits waiting for every port channel, the 16
-port channels read 600 to 604 words each in 10,000 cycles (``make
-unit-bm-tie_turns``). The channels are compared pairwise and the order is
-registered, so a choice ranks them by the values and the turn of the previous
-cycle, while the eligibility tests use the current ones. The CPU
+A port channel's frame is at the pins once the channel holds fewer words
+than were issued for the frame. The words held are ``PORT_TX_FIFO_DEPTH -
+tx_free + pending`` plus the writes of the last two cycles, which the
+registered ``tx_free`` may not show yet. This count is never low, so a frame
+is taken to be at the pins only after one of its words has left the FIFO.
+The mark needs no signal from the MAC, and it is cleared by the first read
+of the channel's next frame. Note that a preemptable frame is marked once the
+MAC merge queue takes its first word, and stays marked while it is
+preempted.
+
+Every port channel has one of four ranks, given in the following table from
+the highest. The threshold values are constants of the reader.
+
+=========== ============================================= ======================================
+Rank        Channel                                       Words held
+=========== ============================================= ======================================
+Urgent      frame at the pins and not yet read in full    fewer than 4 (``LINE_URGENT_WORDS``)
+Start       frame not at the pins                         fewer than 4 (``START_WORDS``)
+Short       frame at the pins and not yet read in full    4 to 7 (``LINE_LOW_WORDS`` is 8)
+Fill        any other                                     any
+=========== ============================================= ======================================
+
+Among the eligible port channels the highest rank is served, and within a
+rank the channel with the largest ``tx_free - pending``. A tie goes to the
+first channel at or after the one that follows the last port channel
+served, wrapping round, so ports whose FIFOs show the same room take turns.
+A start of four words is the reset value of ``TX_THRESHOLD`` (Port MAC,
+section 3.2), so a frame start is held only behind frames at the pins that
+are nearly empty and behind other starts. The start and fill ranks go
+ahead of the urgent and short ones for one choice when one of their channels
+has been eligible for 31 cycles since either was last served, so they get
+at least one read in every 32 cycles while one of their channels is
+eligible. This is the fill share. With every transmit
+FIFO drained a word a cycle and 4,000-byte copies with random edits waiting
+for every port channel, the 16 port channels read 574 to 632 words each in
+10,000 cycles (``make unit-bm-tie_turns``). The ranks and room values are
+compared pairwise and the order is registered, so a choice ranks the
+channels by the ranks, values and turn of the previous cycle, while the
+eligibility tests use the current ones. The CPU
 channel is served when no port channel is eligible, and ahead of the port
 channels when it has waited 31 cycles with a job and room since it was last served. It therefore gets at least
 one read in every 32 cycles while it has a job and room, delayed only while a
@@ -499,71 +529,92 @@ the job arrives.
 -----------------
 
 A port is busy while one of its two channels has a frame in progress in the
-reader, from the read of its first cell to the read of its last. Only the
-busy ports need reads, and each of them drains at most one word in 11.5
-cycles at 10 Gb/s. The first cell of a frame on a port that is not busy is
-read only while a frame start is open. The start is open in a cycle when
-fewer than ``FRAME_PORT_LIMIT`` ports (10 at reset) were busy in the previous
-cycle and no frame started on an idle port in that cycle. A port that is
-already busy starts the frame of its other channel at any time, because both
-channels share one line.
+reader, from the read of its first cell to the read of its last. The first
+cell of a frame on a port that is not busy is read only while a frame start
+is open. The start is open in a cycle when fewer than ``FRAME_PORT_LIMIT``
+ports were busy in the previous cycle and no frame started on an idle port
+in that cycle. A port that is already busy starts the frame of its other
+channel at any time, because both channels share one line.
+``FRAME_PORT_LIMIT`` is 10 at reset and never more, because a larger value
+written is stored as 10 (section 8), so at most ten ports are busy in any
+build.
 
-With at most ten busy ports, the busy ports and the CPU share take at most
-``10 / 11.5 + 1 / 32 = 0.90`` reads a cycle, so the reads outnumber the
-drained words at every port count. A frame that has started at the pins is
-either read in full or on a busy port, so overload delays the start of the
-next frames and the queues behind them and never starves a frame in progress.
-The queues then fill and admission refuses copies at ingress as with any
-other overload. The bound checker asserts that no frame starts on an idle
-port while the limit is reached. The unit test lets eight port lines take a
-word every 6 cycles with the limit at 5, which asks for 1.33 reads a cycle,
-and checks that no line runs dry within a frame and that every port starts
-frames (``make unit-bm``).
+Only a busy port has a frame at the pins that still needs reads, and its
+line drains at most one word in 11.52 cycles at 10 Gb/s. The MAC starts a
+frame with ``TX_THRESHOLD`` words in the FIFO, or with the whole frame. With
+``TX_THRESHOLD`` at 4 or more, a frame of ``W`` words therefore needs at most
+``W - 4`` reader cycles after its start, the idle cycle of a tail word
+included, whatever its edit. A frame read in full before it reaches the pins
+may still leave one idle cycle behind. Either is less than one cycle in
+11.52 of the frame's time on the line, which is at least ``11.52 (W - 1) +
+9`` cycles with the FCS and the 20 bytes of preamble and gap. The CPU share
+takes one read in 32 cycles, and CPU frames are never edited, so no idle
+cycle follows it. The fill share takes one read in 32 cycles, and the idle
+cycle after the last cell of a frame whose edit adds a word can follow it.
+The demand of each term is given in the following table.
 
-The transmit FIFOs are sized from the room that the reader lets a draining
-channel reach while it holds a job. A channel drains when its MAC sends from
-its FIFO, at most one word in 11.5 cycles at 10 Gb/s. Room only grows by
-draining, and each read lowers the room of the channel read by one word.
-Because the reader serves the channel with the most room, a draining channel
-waits only while other eligible channels have more room than it has, and
-those lose one word of room with every read they get.
+================================================ ========================
+Term                                             Reader cycles a cycle
+================================================ ========================
+Frames at the pins, ``n`` busy ports             ``n / 11.52``
+CPU share                                        0.031
+Fill share, with the idle cycle after it         0.063
+================================================ ========================
 
-The worst case starts with a draining channel at the eligibility limit of 3
-words of room while ``k`` other channels receive jobs with empty FIFOs of
-``D`` words (``TX_FIFO_DEPTH``) at once. The reader then serves only them,
-each losing one word in ``k`` cycles, until their room meets the draining
-channel's. Only the channels of busy ports, a starting port and the CPU can
-take reads, so ``k = min(NUM_CHANNELS, 2 x FRAME_PORT_LIMIT + 1) - 1``. With
-two words added for the registered ranking, the registered ``tx_free`` and
-the cycles lost to bank conflicts and the CPU share, the room of a draining
-channel that holds a job is at most the following.
+The sums are given in the following table. Eleven and twelve busy ports
+cannot occur, and they show why the limit stops at ten.
 
-``ROOM_MAX = 5 + (D - 3) x k / (k + 11.5)``
+=========== ====================== ======================================
+Busy ports  Reader cycles a cycle  Cycles left for bank conflicts
+=========== ====================== ======================================
+8           0.788                  0.212
+10          0.962                  0.038
+11          1.049                  none
+12          1.135                  none
+=========== ====================== ======================================
 
-The bound holds at every port count, because the frame port limit keeps the
-reads ahead of the busy ports' drain. A ``FRAME_PORT_LIMIT`` above 10 lets
-more ports drain than the reads can carry, so it voids the bound in builds
-with more than ten ports. The following table gives it for the
-default and large builds with ``FRAME_PORT_LIMIT`` at its reset value.
+Every other read is taken only in a cycle that no channel of a higher rank
+can use. A write delays only the channels whose next cell is in its bank,
+for one cycle. A channel is read at most every second cycle, which is more
+than five times the drain of its line, so this round trip costs a frame at
+the pins no cycle. A run of writes into the bank of the only eligible
+urgent channel is not bounded here. At ten busy ports it may take one cycle
+in 26 before the reads fall behind the lines.
 
-========== ============ ====== ========== ============== ===============================
-Build      Channels     ``k``  ``D``      ``ROOM_MAX``   Words always held in the FIFO
-========== ============ ====== ========== ============== ===============================
-default    17           16     16         12.6           3.4
-default    17           16     32         21.9           10.1
-large      25           20     16         13.3           2.7
-large      25           20     32         23.4           8.6
-========== ============ ====== ========== ============== ===============================
+The ranks decide which line is fed first when the reads fall behind. A
+frame at the pins that holds fewer than 4 words is served ahead of every
+other port channel, and among such frames the emptiest first. It still has
+at least 3 words, 34.6 cycles of its line, of which the read takes about 4
+cycles to reach the FIFO and the write pointer about 9 to cross into the
+XGMII domain. It runs dry only if more than about 21 reader cycles pass
+before its read, which needs at least 19 reads of other urgent frames and
+the shares. A frame start takes at most 4 reads ahead of a short frame and
+none ahead of an urgent one.
 
-A channel that drains a burst ahead of the line, such as a preemptable
-channel that fills a queue in the port domain, ranks first until its room
-falls back to the others'. A burst of ``b`` words therefore delays the other
-channels by at most ``b / 11.5`` words, which adds at most ``b / 11.5`` words
-to ``ROOM_MAX`` of every other channel.
+A preemptable channel drains up to 9 words into the MAC merge queue faster
+than its line, at the start or resume of a fragment. It then ranks as
+urgent while the queue still holds those words, and it takes up to 9 reads
+ahead of the other urgent frames. A frame that is preempted does not drain
+and leaves the urgent and short ranks once it holds 8 words.
 
-A MAC that starts a frame must therefore find at least ``D - ROOM_MAX`` words
-ahead of its read pointer at every moment of the frame, which covers the
-crossing lag of the FIFO's write pointer into the XGMII domain.
+Overload therefore delays the start of the next frames and the queues
+behind them, and a frame in progress is kept fed. The queues then fill and
+admission refuses copies at ingress as with any other overload. The bound
+checker asserts that no frame starts on an idle port while the limit is
+reached, and that no port channel is read while one of a higher rank is
+eligible, except for the pick of the fill share, which goes to a start or
+a fill.
+
+The unit test lets eight port lines take a word every 6 cycles with the
+limit at 5, which asks for 1.33 reads a cycle, and checks that no line runs
+dry within a frame and that every port starts frames (``make unit-bm``). In
+its line mix phases both channels of all eight ports carry frames of 60 to
+1,500 bytes, 40% of them to every port and the CPU, and the limit is written
+as 15 and read back as 10. Every line takes a word every 8 cycles, more than
+a 10 Gb/s line, and alternates its channels when both have a frame ready.
+In the second phase the express frames preempt the preemptable ones
+instead. No frame at the pins runs dry (``make unit-bm``, phases ``line
+mix`` and ``line mix preempt``).
 
 The rate that each port can sustain above ten ports follows from the core
 path, which carries 450 million cells a second (Arnhem-TSN Switch
@@ -650,7 +701,7 @@ Offset  Name                             Access Reset       Description
 0x010   ``RELEASE_PENDING``              RO     0           Cells waiting for the release engine ``L``
 0x014   ``DESC_POOL``                    RO     see note    Shared descriptor pool ``DP``, signed
 0x018   ``DESC_SHARED_USED``             RO     0           Descriptors charged to the shared pool
-0x01C   ``FRAME_PORT_LIMIT``             RW     10          Bits 3:0, ports that may be busy in the reader, 0 acts as 1
+0x01C   ``FRAME_PORT_LIMIT``             RW     10          Bits 3:0, ports that may be busy in the reader, 1 to 10. A write above 10 stores 10, and 0 acts as 1
 0x020   ``BANK_FREE[b]``                 RO     see note    Free cells of bank ``b``, at 0x020 + 4b
 0x040   ``QUEUE_INDEX``                  RW     0           Queue ``8 d + class`` selected by the window below
 0x044   ``QUEUE_CELL_RESERVE``           RW     16          Cell reservation of the selected queue

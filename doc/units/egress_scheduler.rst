@@ -552,16 +552,23 @@ served round robin over the ``NUM_DEST`` requesters, and an enqueue that has
 lost once wins the next cycle. A request therefore waits at most ``2 x
 NUM_DEST`` cycles.
 
-The reader serves the port channel with the most room first and the lower
-index on a tie. A channel that starts a frame has an empty FIFO and the most
-room. Every other channel that holds a job keeps at least 8 words in its
-FIFO in either build (Buffer Manager, section 5.1) and has less room than
-the starting channel until that channel has had its four reads. Only
-channels that start at the same time therefore compete, and none of them
-drains before its own start. Each of the four reads waits for at most one
-read of every other channel that may take reads, and for one bank conflict.
-With ``k = min(NUM_CHANNELS, 2 x FRAME_PORT_LIMIT + 1) - 1`` such channels,
-the four reads take ``4 x (k + 1)`` cycles against 7 without arbitration.
+The reader ranks its port channels (Buffer Manager, section 5). A channel
+that starts a frame holds fewer than four words and ranks below only the
+frames at the pins that hold fewer than four words, so it goes ahead of
+every frame at the pins with more words in hand and of every channel that
+only fills. Among starting channels the one with the most room goes first,
+which is the channel with the fewest words. Each of the four reads waits for
+at most one read of every other channel that may take reads and for one
+bank conflict. With ``k = min(NUM_CHANNELS, 2 x FRAME_PORT_LIMIT + 1) - 1``
+such channels, the four reads take ``4 x (k + 1)`` cycles against 7 without
+arbitration. The fill share takes one pick in 32 cycles and may leave an
+idle cycle for a tail word after it, which adds 2 cycles for every 32 of the
+wait.
+
+The reads of frames at the pins that hold fewer than four words also go
+first. They are not counted in the figures below. They are needed only when
+the reads fall behind the busy lines, and each takes at most one cycle in
+11.52 for every such line (Buffer Manager, section 5.1).
 
 A frame start on an idle port also waits while ``FRAME_PORT_LIMIT`` (10)
 other ports are busy, until one of them has read the last cell of its frame.
@@ -594,32 +601,39 @@ LATENCY_SPREAD      per build   The greatest latency rounded up to whole
                                 nanoseconds, less the 56 ns of MIN_LATENCY
 =================== =========== ================================================
 
-The arbitration terms and the reset value of LATENCY_SPREAD follow the port
-count ``NUM_PORTS`` of the build, as the following table gives them. The
-frame start limit is taken for frames of 9,216 bytes on the other ports.
+The arbitration terms follow the port count ``NUM_PORTS`` of the build, as
+the following table gives them with the greatest latency and the reset value
+of LATENCY_SPREAD. The read arbitration is ``4 x (k + 1) - 7`` cycles plus the
+fill share, and the frame start limit is taken for frames of 9,216 bytes on
+the other ports.
 
 ====== =========== ============= ============= ============ ========== ==========
 Ports  Dequeue     Competitors   Read          Frame start  Greatest   Reset of
        arbitration ``k``         arbitration   limit        latency    SPREAD
 ====== =========== ============= ============= ============ ========== ==========
-4      10 cycles   8             29 cycles     none         162.0 ns   107 ns
-5      12 cycles   10            37 cycles     none         184.2 ns   129 ns
-6      14 cycles   12            45 cycles     none         206.5 ns   151 ns
-7      16 cycles   14            53 cycles     none         228.7 ns   173 ns
-8      18 cycles   16            61 cycles     none         250.9 ns   195 ns
-9      20 cycles   18            69 cycles     none         273.1 ns   218 ns
-10     22 cycles   20            77 cycles     none         295.3 ns   240 ns
-11     24 cycles   20            77 cycles     7,168 ns     7,467.8 ns 7,412 ns
-12     26 cycles   20            77 cycles     7,168 ns     7,472.2 ns 7,417 ns
+4      10 cycles   8             33 cycles     none         170.9 ns   107 ns
+5      12 cycles   10            41 cycles     none         193.1 ns   129 ns
+6      14 cycles   12            49 cycles     none         215.4 ns   151 ns
+7      16 cycles   14            57 cycles     none         237.6 ns   173 ns
+8      18 cycles   16            67 cycles     none         264.2 ns   195 ns
+9      20 cycles   18            75 cycles     none         286.4 ns   218 ns
+10     22 cycles   20            83 cycles     none         308.6 ns   240 ns
+11     24 cycles   20            83 cycles     7,168 ns     7,481.1 ns 7,412 ns
+12     26 cycles   20            83 cycles     7,168 ns     7,485.5 ns 7,417 ns
 ====== =========== ============= ============= ============ ========== ==========
+
+The reset values of LATENCY_SPREAD lie 8 to 14 ns below the greatest latency
+less MIN_LATENCY, because they leave out the fill share. A frame that meets
+the whole read arbitration can therefore end up to 14 ns after a close.
 
 At reset a window of the default build therefore loses 228 ns, and one of
 the twelve-port build 7,450 ns. Where no port sends frames longer than ``L``
 bytes, software may lower LATENCY_SPREAD of an eleven- or twelve-port build
 by the frame start limit for 9,216 bytes less that for ``L`` bytes (to 1,273
-ns at twelve ports for frames of up to 1,518 bytes). Each word of
-``TX_THRESHOLD`` above 4 adds 2 cycles and one reader round (``k + 1``
-cycles) to the greatest latency. A lower ``TX_THRESHOLD`` makes long frames
+ns at twelve ports for frames of up to 1,518 bytes). With
+``TX_THRESHOLD`` above 4 the words of a start beyond the fourth rank with
+the channels that only fill and wait for the fill share, so the greatest
+latency is not bounded here. A lower ``TX_THRESHOLD`` makes long frames
 quicker, which changes none of the three registers, because OPEN_LEAD is set
 by the release path.
 
