@@ -55,20 +55,15 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``top-large-flood_preempt``, ``top-large-flood_preempt_off``
-     - Twelve ports, PMAC_MASK drawn at random on every port (with
-       preemption verified, and without), 18 frames of 64 to 1,504 bytes
-       back to back on every port, 40% broadcast. A transmit FIFO runs
-       empty inside a frame (``a_no_underrun``) on some port soon after
-       the flood starts (87 to 94 us into the run, seeds 1 to 3), so the frame ends with an error character and is lost
-       without a count in the statistics (seed 1: 33 underruns on 11
-       ports). With PMAC_MASK 0 on every port the same flood passes
-       (``+overload_pmac_zero``), and the eight-port build passes the same
-       load. A reader that serves channels whose frame is at the pins ahead
-       of channels that only fill was tried, and the first underrun came at
-       the same time to the picosecond, so the reader's order is not the
-       cause. The cause is not located (Arnhem-TSN Buffer Manager, section
-       5.1, whose bound this breaks).
+   * - ``top-large-flood_preempt_off``
+     - Twelve ports, PMAC_MASK drawn at random on every port with
+       preemption not enabled, 18 frames of 64 to 1,504 bytes back to back
+       on every port, 40% broadcast. No transmit FIFO runs empty. Port 7
+       sends a 492-byte frame (DA 02:10:07:00:00:01, SA
+       02:10:09:00:00:01) that the scoreboard does not expect, its
+       ``TX_FRAMES``, ``TX_BYTES`` and ``TX_CLASS_FRAMES[5]`` counters are
+       one frame above the model, and 15 copies are missing with none
+       refused at admission (seed 1). The cause is not located.
 
 2 Features not yet built
 ========================
@@ -477,11 +472,31 @@ not fixed.
 
 * Above ten ports the reader holds a frame start on an idle port while
   ``FRAME_PORT_LIMIT`` ports are busy. The busy count is registered, so
-  the cycle after such a start admits no other one in every build, a frame
-  held at the pins by a closed gate keeps its port busy, and a limit above
-  10 voids the service bound without being refused. The unit case
-  ``overload`` runs on the eight-port build with a scaled line, and the
-  service bound (``ROOM_MAX``) is derived, not measured.
+  the cycle after such a start admits no other one in every build, and a
+  frame held at the pins by a closed gate keeps its port busy. The unit
+  case ``overload`` runs on the eight-port build with a scaled line.
+* The reader's service bound (Arnhem-TSN Buffer Manager, section 5.1) is
+  derived for ``TX_THRESHOLD`` of 4 or more. The MAC accepts 1 to 3, with
+  which a frame at the pins has fewer words in hand than the derivation
+  assumes, and no test runs them under load.
+* At ten busy ports the bound leaves 0.038 of the reader cycles, one in 26,
+  for bank conflicts. A run of writes into the bank of the only nearly
+  empty frame at the pins is not bounded, so at ten busy ports, which only
+  builds of ten ports or more reach, the bound holds only while conflicts
+  take fewer cycles than that.
+* A frame at the pins that holds fewer than four words has about 21 reader
+  cycles before it runs dry. The bound covers the rate of the reads, not
+  the case of every line falling below four words at the same moment, and
+  preemptable channels that fill their MAC merge queues at once take up to
+  9 reads each ahead of the others. Neither is traced.
+* A frame start ranks below the frames at the pins that hold fewer than
+  four words, and their reads are not in ``LATENCY_SPREAD``. The fill share
+  adds 2 cycles in 32 to the read arbitration, so the greatest latency of
+  Egress Scheduler, section 6.2.3 exceeds the reset values of
+  ``LATENCY_SPREAD`` less ``MIN_LATENCY`` by 8 to 14 ns (209 against 195
+  ns in the default build, 7,430 against 7,417 ns at twelve ports). With
+  ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth wait
+  with the fills, and the start is not bounded.
 * Reader and release frees reach the free stacks one cycle after the read,
   so freed cells stay counted as used one cycle longer.
 * While the release engine's closed FIFO has one entry left, admission
@@ -510,8 +525,8 @@ not fixed.
 * Admission sees decreases of the pool counts one cycle late, and
   ``THRESHOLD_SHIFT`` and pool-size writes apply one decision later than
   reservation writes.
-* The reader's service bound is derived, not measured. A channel waits one
-  cycle after the last cell of a frame before its next frame.
+* A channel waits one cycle after the last cell of a frame before its next
+  frame.
 * ``arn_frer`` depends on admission presenting each frame exactly two cycles
   after ``psfp_bm_rec``. A checker catches a change of that depth.
 * Timeouts and latent tests on functions with no frames apply up to one
