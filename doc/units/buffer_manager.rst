@@ -588,8 +588,10 @@ at least 3 words, 34.6 cycles of its line, of which the read takes about 4
 cycles to reach the FIFO and the write pointer about 9 to cross into the
 XGMII domain. It runs dry only if more than about 21 reader cycles pass
 before its read, which needs at least 19 reads of other urgent frames and
-the shares. A frame start takes at most 4 reads ahead of a short frame and
-none ahead of an urgent one.
+the shares. A start ranks above a short frame only until its channel holds
+4 words, so it takes at most 4 reads ahead of short frames, and one more
+for each word that its channel drains meanwhile. It takes none ahead of an
+urgent frame.
 
 A preemptable channel drains up to 9 words into the MAC merge queue faster
 than its line, at the start or resume of a fragment. It then ranks as
