@@ -599,8 +599,8 @@ urgent while the queue still holds those words, and it takes up to 9 reads
 ahead of the other urgent frames. A frame that is preempted does not drain
 and leaves the urgent and short ranks once it holds 8 words.
 
-Overload therefore delays the start of the next frames and the queues
-behind them, and a frame in progress is kept fed. The queues then fill and
+Within this budget and cover, overload delays the start of the next frames
+and the queues behind them, and a frame in progress is kept fed. The queues then fill and
 admission refuses copies at ingress as with any other overload. The bound
 checker asserts that no frame starts on an idle port while the limit is
 reached, and that no port channel is read while one of a higher rank is
