@@ -269,10 +269,12 @@ module arn_bm_reader
   // Service ranks
   // ---------------------------------------------------------------------------
   // A channel whose frame is at the pins is nearly empty below LINE_URGENT_WORDS
-  // and short below LINE_LOW_WORDS. A channel that is not at the pins and
-  // holds fewer than START_WORDS is starting a frame, and it goes ahead of the
-  // short ones so that a frame start is not held behind frames that still
-  // have words in hand.
+  // and short below LINE_LOW_WORDS. A channel that is not at the pins, holds
+  // fewer than START_WORDS and has issued fewer than START_WORDS of its frame
+  // is starting it, and it goes ahead of the short ones so that a frame start
+  // is not held behind frames that still have words in hand. The count of
+  // issued words stops a channel whose earlier frame drains at the pins from
+  // taking every read of that line ahead of the short ones.
   rank_t [NUM_PORT_CHANNELS-1:0] rank;
   logic  [NUM_PORT_CHANNELS-1:0] line_low;
   logic  [NUM_PORT_CHANNELS-1:0] line_low_q;
@@ -283,7 +285,8 @@ module arn_bm_reader
       line = started_q[c] && at_pins_q[c];
       if (line && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
         rank[c] = RANK_LINE_URGENT;
-      end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))) begin
+      end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))
+                   && (!started_q[c] || (frame_words_q[c] < TX_CNT_W'(START_WORDS)))) begin
         rank[c] = RANK_START;
       end else if (line && (held[c] < (TX_CNT_W + 1)'(LINE_LOW_WORDS))) begin
         rank[c] = RANK_LINE_SHORT;
