@@ -64,16 +64,14 @@ listed in the following table.
        ``TX_FRAMES``, ``TX_BYTES`` and ``TX_CLASS_FRAMES[5]`` counters are
        one frame above the model, and 15 copies are missing with none
        refused at admission (seed 1). The cause is not located. With
-       ``SEED=3`` the transmit FIFO of the express channel of port 9 runs
-       empty inside a frame at 88,657 ns (``a_no_underrun``). In the 860
-       ns before, its line held 3 to 5 words, because frame starts rank
-       above the short frames at the pins, and at the end about 20 port
-       channels ranked urgent at once, among them the preemptable channel
-       of port 9, whose FIFO drained into the MAC merge queue while the
-       express frame was on the line. With starts ranked below the short
-       frames the same seed passes, but ``make unit-bm-tie_turns`` then
-       reads 572 words on one channel, below its floor of 95% of the mean
-       (572.2).
+       ``SEED=3`` a transmit FIFO of port 4 runs empty inside a frame at
+       88,663 ns (``a_no_underrun``). Frame starts rank above the short
+       frames at the pins, which keeps the lines near four words under this
+       load, and a preemptable channel whose FIFO drains into the MAC merge
+       queue behind an express frame ranks urgent, so many channels rank
+       urgent at once. With starts ranked below the short frames this seed
+       passes, but ``make unit-bm-tie_turns`` then reads 572 words on one
+       channel, below its floor of 95% of the mean (572.2).
 
 2 Features not yet built
 ========================
@@ -502,7 +500,7 @@ not fixed.
   top-large.flood_preempt_off`` with ``SEED=3`` reaches that case (section
   1). The reader cannot see the words in the MAC merge queue.
 * In ``make unit-bm-tie_turns`` the least-served port channel reads 574
-  words against a floor of 571.8 (95% of the mean), so the phase passes by
+  words against a floor of 572.1 (95% of the mean), so the phase passes by
   two words.
 * A frame start ranks below the frames at the pins that hold fewer than
   four words, and their reads are not in ``LATENCY_SPREAD``. The fill share

@@ -483,14 +483,14 @@ preempted.
 Every port channel has one of four ranks, given in the following table from
 the highest. The threshold values are constants of the reader.
 
-=========== ============================================= ======================================
-Rank        Channel                                       Words held
-=========== ============================================= ======================================
-Urgent      frame at the pins and not yet read in full    fewer than 4 (``LINE_URGENT_WORDS``)
-Start       frame not at the pins                         fewer than 4 (``START_WORDS``)
-Short       frame at the pins and not yet read in full    4 to 7 (``LINE_LOW_WORDS`` is 8)
-Fill        any other                                     any
-=========== ============================================= ======================================
+=========== ================================================= ======================================
+Rank        Channel                                           Words held
+=========== ================================================= ======================================
+Urgent      frame at the pins and not yet read in full        fewer than 4 (``LINE_URGENT_WORDS``)
+Start       frame not at the pins, fewer than 4 words issued  fewer than 4 (``START_WORDS``)
+Short       frame at the pins and not yet read in full        4 to 7 (``LINE_LOW_WORDS`` is 8)
+Fill        any other                                         any
+=========== ================================================= ======================================
 
 Among the eligible port channels the highest rank is served, and within a
 rank the channel with the largest ``tx_free - pending``. A tie goes to the
@@ -504,7 +504,7 @@ has been eligible for 31 cycles since either was last served, so they get
 at least one read in every 32 cycles while one of their channels is
 eligible. This is the fill share. With every transmit
 FIFO drained a word a cycle and 4,000-byte copies with random edits waiting
-for every port channel, the 16 port channels read 574 to 632 words each in
+for every port channel, the 16 port channels read 574 to 631 words each in
 10,000 cycles (``make unit-bm-tie_turns``). The ranks and room values are
 compared pairwise and the order is registered, so a choice ranks the
 channels by the ranks, values and turn of the previous cycle, while the
@@ -588,10 +588,9 @@ at least 3 words, 34.6 cycles of its line, of which the read takes about 4
 cycles to reach the FIFO and the write pointer about 9 to cross into the
 XGMII domain. It runs dry only if more than about 21 reader cycles pass
 before its read, which needs at least 19 reads of other urgent frames and
-the shares. A start ranks above a short frame only until its channel holds
-4 words, so it takes at most 4 reads ahead of short frames, and one more
-for each word that its channel drains meanwhile. It takes none ahead of an
-urgent frame.
+the shares. A start ranks above a short frame only until 4 words of its frame
+are issued, so it takes at most 4 reads ahead of short frames and none
+ahead of an urgent one.
 
 A preemptable channel drains up to 9 words into the MAC merge queue faster
 than its line, at the start or resume of a fragment. It then ranks as

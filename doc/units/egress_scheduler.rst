@@ -553,8 +553,9 @@ lost once wins the next cycle. A request therefore waits at most ``2 x
 NUM_DEST`` cycles.
 
 The reader ranks its port channels (Buffer Manager, section 5). A channel
-that starts a frame holds fewer than four words and ranks below only the
-frames at the pins that hold fewer than four words, so it goes ahead of
+that starts a frame holds fewer than four words, and until four words of
+the frame are issued it ranks below only the frames at the pins that hold
+fewer than four words, so it goes ahead of
 every frame at the pins with more words in hand and of every channel that
 only fills. Among starting channels the one with the most room goes first,
 which is the channel with the fewest words. Each of the four reads waits for
