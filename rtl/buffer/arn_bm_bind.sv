@@ -70,6 +70,9 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .win              (win),
   .read_hot         (read_hot),
   .started_q        (started_q),
+  .eligible         (eligible),
+  .rank             (rank),
+  .fill_urgent      (fill_urgent),
   .regs_rd_frame_limit (regs_rd_frame_limit)
 );
 

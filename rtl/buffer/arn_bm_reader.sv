@@ -46,6 +46,7 @@ module arn_bm_reader
   localparam int NUM_PORT_CHANNELS = 2 * NUM_PORTS;
   localparam int CREDIT_W          = $clog2(RELEASE_B_DEPTH + 1);
   localparam int CPU_WAIT_W        = $clog2(CPU_SHARE);
+  localparam int FILL_WAIT_W       = $clog2(FILL_SHARE);
 
   typedef logic signed [TX_CNT_W:0] metric_t;
 
@@ -214,6 +215,96 @@ module arn_bm_reader
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Frames at the pins
+  // ---------------------------------------------------------------------------
+  // A frame has reached the pins once the channel holds fewer words than were
+  // issued for the frame, counting the FIFO, the words the editor owes and
+  // the writes of the last two cycles, which tx_free_q may not show yet. The
+  // count is high by at most those writes, so a frame is never taken for one
+  // at the pins before a word of it has left the FIFO. The flag stays set to
+  // the frame's last read, also while a preempted frame waits.
+  logic [NUM_PORT_CHANNELS-1:0] write_s1;
+  logic [NUM_PORT_CHANNELS-1:0] write_s2;
+  logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
+  logic [TX_CNT_W-1:0]          frame_words_q [NUM_PORT_CHANNELS];
+  logic [TX_CNT_W:0]            held          [NUM_PORT_CHANNELS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s1 <= '0;
+      write_s2 <= '0;
+    end else begin
+      write_s1 <= edit_bm_tx_write[NUM_PORT_CHANNELS-1:0];
+      write_s2 <= write_s1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_PORT_CHANNELS; c++) begin : g_pins
+    assign held[c] = (TX_CNT_W + 1)'(PORT_TX_FIFO_DEPTH) - (TX_CNT_W + 1)'(tx_free_q[c])
+                   + (TX_CNT_W + 1)'(pending_q[c])
+                   + (TX_CNT_W + 1)'(write_s1[c]) + (TX_CNT_W + 1)'(write_s2[c]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        at_pins_q[c]     <= 1'b0;
+        frame_words_q[c] <= '0;
+      end else begin
+        if (read_hot[c] && !started_q[c]) begin
+          at_pins_q[c]     <= 1'b0;
+          frame_words_q[c] <= TX_CNT_W'(extra[c]);
+        end else begin
+          if (read_hot[c] && !at_pins_q[c]) begin
+            frame_words_q[c] <= frame_words_q[c] + TX_CNT_W'(extra[c]);
+          end
+          if (started_q[c] && (held[c] < (TX_CNT_W + 1)'(frame_words_q[c]))) begin
+            at_pins_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service ranks
+  // ---------------------------------------------------------------------------
+  // A channel whose frame is at the pins is nearly empty below LINE_URGENT_WORDS
+  // and short below LINE_LOW_WORDS. A channel that is not at the pins, holds
+  // fewer than START_WORDS and has issued fewer than START_WORDS of its frame
+  // is starting it, and it goes ahead of the short ones so that a frame start
+  // is not held behind frames that still have words in hand. The count of
+  // issued words stops a channel whose earlier frame drains at the pins from
+  // taking every read of that line ahead of the short ones.
+  rank_t [NUM_PORT_CHANNELS-1:0] rank;
+  logic  [NUM_PORT_CHANNELS-1:0] line_low;
+  logic  [NUM_PORT_CHANNELS-1:0] line_low_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
+      logic line;
+      line = started_q[c] && at_pins_q[c];
+      if (line && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
+        rank[c] = RANK_LINE_URGENT;
+      end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))
+                   && (!started_q[c] || (frame_words_q[c] < TX_CNT_W'(START_WORDS)))) begin
+        rank[c] = RANK_START;
+      end else if (line && (held[c] < (TX_CNT_W + 1)'(LINE_LOW_WORDS))) begin
+        rank[c] = RANK_LINE_SHORT;
+      end else begin
+        rank[c] = RANK_FILL;
+      end
+      line_low[c] = (rank[c] == RANK_LINE_URGENT) || (rank[c] == RANK_LINE_SHORT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_low_q <= '0;
+    end else begin
+      line_low_q <= line_low;
+    end
+  end
+
   // The editor holds the first word of a frame whose edit removes bytes until
   // the next cell arrives, so that read writes nothing and the last read also
   // writes the tail word. Counting the held word as pending would rank the
@@ -256,14 +347,29 @@ module arn_bm_reader
   assign cpu_urgent = cpu_wait_q >= CPU_WAIT_W'(CPU_SHARE - 1);
 
   // ---------------------------------------------------------------------------
+  // Fill share
+  // ---------------------------------------------------------------------------
+  // Cycles since a channel whose frame is not at the pins, or which holds
+  // LINE_LOW_WORDS or more, was last served, counted while one is eligible.
+  // At FILL_SHARE - 1 the frames at the pins that hold fewer step aside for
+  // one pick, so frame starts and fills are never held for long.
+  logic                    fill_ready;
+  logic                    fill_urgent;
+  logic [FILL_WAIT_W-1:0]  fill_wait_q;
+
+  assign fill_ready  = |(eligible[NUM_PORT_CHANNELS-1:0] & ~line_low_q);
+  assign fill_urgent = fill_ready && (fill_wait_q >= FILL_WAIT_W'(FILL_SHARE - 1));
+
+  // ---------------------------------------------------------------------------
   // Service order
   // ---------------------------------------------------------------------------
-  // The port channel with the most room left wins. Ties go to the first
-  // channel at or after the one that follows the last port channel served,
-  // so idle ports, which all show the same room, take turns. The room metrics
-  // are compared pairwise a cycle ahead and the order registered, so a pick
-  // uses the metrics and the turn of the previous cycle. The order only
-  // ranks channels that pass the room test of the current cycle.
+  // The higher rank wins, and within a rank the channel with the most room
+  // left. Ties go to the first channel at or after the one that follows the
+  // last port channel served, so idle ports, which all show the same room,
+  // take turns. Ranks and room metrics are compared pairwise a cycle ahead
+  // and the order registered, so a pick uses the ranks, metrics and turn of
+  // the previous cycle. The order only ranks channels that pass the room test
+  // of the current cycle.
   metric_t                                               metric [NUM_PORT_CHANNELS];
   logic    [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] ahead_q;
   chan_t                                                 last_port_q;
@@ -277,6 +383,24 @@ module arn_bm_reader
   end
 
   // On a tie the lower channel goes first unless the turn lies between them.
+  logic [NUM_PORT_CHANNELS-1:0][NUM_PORT_CHANNELS-1:0] room_ahead;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
+      for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
+        if (i < j) begin
+          room_ahead[i][j] = (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && !(before_turn[i] && !before_turn[j]));
+        end else if (i > j) begin
+          room_ahead[i][j] = (metric[i] > metric[j])
+                          || ((metric[i] == metric[j]) && before_turn[j] && !before_turn[i]);
+        end else begin
+          room_ahead[i][j] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
@@ -287,15 +411,8 @@ module arn_bm_reader
     end else begin
       for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
         for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
-          if (i < j) begin
-            ahead_q[i][j] <= (metric[i] > metric[j])
-                          || ((metric[i] == metric[j]) && !(before_turn[i] && !before_turn[j]));
-          end else if (i > j) begin
-            ahead_q[i][j] <= (metric[i] > metric[j])
-                          || ((metric[i] == metric[j]) && before_turn[j] && !before_turn[i]);
-          end else begin
-            ahead_q[i][j] <= 1'b1;
-          end
+          ahead_q[i][j] <= (rank[i] > rank[j])
+                        || ((rank[i] == rank[j]) && room_ahead[i][j]);
         end
       end
     end
@@ -307,6 +424,7 @@ module arn_bm_reader
   // The CPU channel is served when no port channel can be, or when its share
   // is due.
   logic [NUM_PORT_CHANNELS-1:0] win;
+  logic [NUM_PORT_CHANNELS-1:0] contend;
   logic                         port_valid;
   chan_t                        port_pick;
   logic                         pick_valid;
@@ -315,10 +433,11 @@ module arn_bm_reader
   logic [NUM_CHANNELS-1:0]      pick_hot;
 
   always_comb begin
+    contend = eligible[NUM_PORT_CHANNELS-1:0] & ~(fill_urgent ? line_low_q : '0);
     for (int i = 0; i < NUM_PORT_CHANNELS; i++) begin
-      win[i] = eligible[i];
+      win[i] = contend[i];
       for (int j = 0; j < NUM_PORT_CHANNELS; j++) begin
-        if (j != i && eligible[j] && !ahead_q[i][j]) begin
+        if (j != i && contend[j] && !ahead_q[i][j]) begin
           win[i] = 1'b0;
         end
       end
@@ -348,6 +467,18 @@ module arn_bm_reader
         cpu_wait_q <= '0;
       end else if (cpu_work && !cpu_urgent) begin
         cpu_wait_q <= cpu_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait_q <= '0;
+    end else begin
+      if (|(win & ~line_low_q) && !pick_cpu) begin
+        fill_wait_q <= '0;
+      end else if (fill_ready && !fill_urgent) begin
+        fill_wait_q <= fill_wait_q + 1'b1;
       end
     end
   end

@@ -25,6 +25,9 @@ module arn_bm_reader_checker
   input logic [2*NUM_PORTS-1:0]        win,
   input logic [NUM_CHANNELS-1:0]       read_hot,
   input logic [NUM_CHANNELS-1:0]       started_q,
+  input logic [NUM_CHANNELS-1:0]       eligible,
+  input rank_t [2*NUM_PORTS-1:0]       rank,
+  input logic                          fill_urgent,
   input logic [LIMIT_W-1:0]            regs_rd_frame_limit
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -47,6 +50,37 @@ module arn_bm_reader_checker
       busy_ports = busy_ports + 32'(busy);
       if (!busy && (read_hot[2*p] || read_hot[2*p+1])) begin
         idle_port_start = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service ranks
+  // ---------------------------------------------------------------------------
+  // The order is registered, so it ranks by the ranks of the previous cycle.
+  rank_t [2*NUM_PORTS-1:0] rank_q;
+  logic                    rank_passed;
+  logic                    fill_share_won;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_q <= {(2 * NUM_PORTS){RANK_FILL}};
+    end else begin
+      rank_q <= rank;
+    end
+  end
+
+  always_comb begin
+    rank_passed    = 1'b0;
+    fill_share_won = 1'b1;
+    for (int i = 0; i < 2 * NUM_PORTS; i++) begin
+      if (win[i]) begin
+        fill_share_won = (rank_q[i] == RANK_FILL) || (rank_q[i] == RANK_START);
+        for (int j = 0; j < 2 * NUM_PORTS; j++) begin
+          if (eligible[j] && (rank_q[j] > rank_q[i])) begin
+            rank_passed = 1'b1;
+          end
+        end
       end
     end
   end
@@ -80,6 +114,16 @@ module arn_bm_reader_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     bm_edit_valid |-> bm_edit_word.bytes != '0 && 32'(bm_edit_word.bytes) <= WORD_BYTES
                       && (bm_edit_word.last || 32'(bm_edit_word.bytes) == WORD_BYTES));
+
+  a_rank_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !fill_urgent |-> !rank_passed)
+  else $error("port channel read while a channel of a higher rank was eligible");
+
+  a_fill_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_urgent |-> fill_share_won)
+  else $error("fill share taken by a frame at the pins");
 
   a_frame_start_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
