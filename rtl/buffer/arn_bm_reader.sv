@@ -20,6 +20,7 @@ module arn_bm_reader
   input  logic        [NUM_CHANNELS-1:0][5:0]    tx_free,
   input  logic        [NUM_CHANNELS-1:0]         edit_bm_tx_write,
   input  logic        [LIMIT_W-1:0]              regs_rd_frame_limit,
+  input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_busy,
 
   // data RAM
   input  logic                                   write_ram_valid_s1,
@@ -224,11 +225,19 @@ module arn_bm_reader
   // count is high by at most those writes, so a frame is never taken for one
   // at the pins before a word of it has left the FIFO. The flag stays set to
   // the frame's last read, also while a preempted frame waits.
+  //
+  // The FIFO of a preemptable channel drains into the MAC merge queue ahead
+  // of the line, also while the frame waits behind an express frame or a
+  // hold, so a word that has left it does not show that the frame is at the
+  // pins. Its line also needs the port's progress report, which is busy from
+  // the first byte of a preemptable frame at the pins to its last, also while
+  // the frame is preempted, and lags the pins by up to 64 ns.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
   logic [TX_CNT_W-1:0]          frame_words_q [NUM_PORT_CHANNELS];
   logic [TX_CNT_W:0]            held          [NUM_PORT_CHANNELS];
+  logic [NUM_PORT_CHANNELS-1:0] line_at;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,6 +274,11 @@ module arn_bm_reader
     end
   end
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_line
+    assign line_at[2*p]   = at_pins_q[2*p];
+    assign line_at[2*p+1] = at_pins_q[2*p+1] && mac_bm_pmac_busy[p];
+  end
+
   // ---------------------------------------------------------------------------
   // Service ranks
   // ---------------------------------------------------------------------------
@@ -282,7 +296,7 @@ module arn_bm_reader
   always_comb begin
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
       logic line;
-      line = started_q[c] && at_pins_q[c];
+      line = started_q[c] && line_at[c];
       if (line && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
         rank[c] = RANK_LINE_URGENT;
       end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))

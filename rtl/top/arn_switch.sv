@@ -355,6 +355,7 @@ module arn_switch
     .qm_bm_job            (qm_bm_job),
     .bm_sch_job_done      (bm_sch_job_done),
     .tx_free              (tx_free),
+    .mac_bm_pmac_busy     (mac_sch_pmac_busy),
     .edit_bm_tx_write     (edit_bm_tx_write),
     .bm_edit_valid        (bm_edit_valid),
     .bm_edit_word         (bm_edit_word),

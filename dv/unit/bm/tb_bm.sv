@@ -113,6 +113,7 @@ module tb_bm;
   egress_job_t                        qm_bm_job;
   logic        [NUM_CHANNELS-1:0]     bm_sch_job_done;
   logic        [NUM_CHANNELS-1:0][5:0] tx_free;
+  logic        [NUM_PORTS-1:0]        pmac_busy;
   logic        [NUM_CHANNELS-1:0]     edit_bm_tx_write;
   logic                               bm_edit_valid;
   egress_word_t                       bm_edit_word;
@@ -142,6 +143,7 @@ module tb_bm;
     .qm_bm_job         (qm_bm_job),
     .bm_sch_job_done   (bm_sch_job_done),
     .tx_free           (tx_free),
+    .mac_bm_pmac_busy  (pmac_busy),
     .edit_bm_tx_write  (edit_bm_tx_write),
     .bm_edit_valid     (bm_edit_valid),
     .bm_edit_word      (bm_edit_word),
@@ -1082,6 +1084,16 @@ module tb_bm;
                       - drained_recent[c][0] - drained_recent[c][1]);
       tx_write_before[c] = written[c];
     end
+    // The port's report is busy while a preemptable frame is on the line or
+    // preempted. Where the bench has no such frames, every preemptable
+    // channel that drains is taken as busy.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (mode == MODE_LINE_MIX) begin
+        pmac_busy[p] = (line_sending[p] && line_channel[p] == 2 * p + 1) || (line_held[p] > 0);
+      end else begin
+        pmac_busy[p] = 1'b1;
+      end
+    end
   endtask
 
   // A port line starts a frame when its first START_WORDS words, or all of
@@ -1462,6 +1474,7 @@ module tb_bm;
     edit_bm_tx_write = '0;
     mgmt_bm_req      = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(tx_depth(c));
+    pmac_busy = '1;
     step          = 0;
     next_frame_id = 0;
     shift_model   = 0;
@@ -2441,6 +2454,7 @@ module tb_bm;
     qm_bm_job_valid  = 1'b0;
     edit_bm_tx_write = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(tx_depth(c));
+    pmac_busy = '1;
     reset_model();
     repeat (3) @(negedge clk);
 
