@@ -168,7 +168,7 @@ The findings of the first review are listed in the following table.
        opening is shown ``OPEN_LEAD`` before its time, and ``MIN_LATENCY``
        plus ``LATENCY_SPREAD`` is in every guard band. All three are derived
        stage by stage (Egress Scheduler, section 6.2), with reset values of
-       56 ns for ``MIN_LATENCY``, 23 ns for ``OPEN_LEAD`` and 195 ns for
+       56 ns for ``MIN_LATENCY``, 23 ns for ``OPEN_LEAD`` and 209 ns for
        ``LATENCY_SPREAD``.
      - ``unit-sched`` cases ``guard band`` and the gate timing cases (worst
        2.111 ns, entries down to one core cycle). Top level:
@@ -414,12 +414,12 @@ listed in the following table.
        picked near a close could overrun it.
      - high
      - The spread is derived for every port count from 4 to 12 and its reset
-       value follows ``NUM_PORTS`` (7,417 ns at twelve ports, Egress
+       value follows ``NUM_PORTS`` (7,430 ns at twelve ports, Egress
        Scheduler, section 6.2.3). The latency probe's bound includes the
        frame start limit from eleven ports on.
      - ``unit-sched`` case ``registers`` (reset value of the default
        build). ``make top-large.gate_close_load``: a class closing under
-       load on twelve ports, with the spread lowered to 1,273 ns for frames
+       load on twelve ports, with the spread lowered to 1,286 ns for frames
        of up to 1,518 bytes as section 6.2.3 allows. The reset values of
        the other builds are derived and not run.
    * - SCH-2

@@ -239,9 +239,9 @@ below.
   schedule with a time line taken from a time base capture, which is checked
   against its read only to within that read's latency of a few cycles.
 * The close side of every gate uses ``MIN_LATENCY`` plus
-  ``LATENCY_SPREAD`` (251 ns at reset), derived for every port channel
+  ``LATENCY_SPREAD`` (265 ns at reset), derived for every port channel
   starting a frame at once (Egress Scheduler, section 6.2), so a window
-  loses 228 ns. No run reached the derived arbitration worst case. The
+  loses 242 ns. No run reached the derived arbitration worst case. The
   longest express latency with the line free was 115.4 ns (``make
   top-default.line_rate`` with ``+sch_latency``). The reader's arbitration
   term counts one bank conflict a read and assumes that no channel drains
@@ -498,20 +498,19 @@ not fixed.
   take fewer cycles than that.
 * A frame at the pins that holds fewer than four words has about 21 reader
   cycles before it runs dry. The bound covers the rate of the reads, not
-  the case of many lines falling below four words at the same moment, and
-  preemptable channels that fill their MAC merge queues take up to 9 reads
-  each ahead of the others while they rank urgent. ``make
-  top-large.flood_preempt_off`` with ``SEED=3`` reaches that case (section
-  1). The reader cannot see the words in the MAC merge queue.
+  the case of many lines falling below four words at the same moment.
+  ``make top-large.flood_preempt``, ``flood_preempt_off`` and
+  ``flood_limit_max`` come near it and pass at seeds 1 to 3, which does not
+  show that it cannot underrun.
+* A preemptable frame counts as at the pins from the port's progress
+  report, which lags the pins by up to 64 ns (Arnhem-TSN Port MAC, section
+  3.5.6). In that time the frame ranks as a start or a fill, and its words
+  in the MAC merge queue, which the reader does not see, cover the lag.
 * In ``make unit-bm-tie_turns`` the least-served port channel reads 574
   words against a floor of 572.1 (95% of the mean), so the phase passes by
   two words.
 * A frame start ranks below the frames at the pins that hold fewer than
-  four words, and their reads are not in ``LATENCY_SPREAD``. The fill share
-  adds 2 cycles in 32 to the read arbitration, so the greatest latency of
-  Egress Scheduler, section 6.2.3 exceeds the reset values of
-  ``LATENCY_SPREAD`` less ``MIN_LATENCY`` by 8 to 14 ns (209 against 195
-  ns in the default build, 7,430 against 7,417 ns at twelve ports). With
+  four words, and their reads are not in ``LATENCY_SPREAD``. With
   ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth wait
   with the fills, and the start is not bounded.
 * Reader and release frees reach the free stacks one cycle after the read,
@@ -635,10 +634,10 @@ not fixed.
   no carry reaches seconds bits 47 to 32.
 * The open time uses a 3 ns bound on the core period. Rate changes of the
   time base are not tested with the gate engine.
-* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 7,412 and
-  7,417 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
+* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 7,426 and
+  7,430 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
   ports to read frames of 9,216 bytes (Egress Scheduler, section 6.2.3). At
-  reset every gate window of those builds therefore loses about 7.45 us,
+  reset every gate window of those builds therefore loses about 7.46 us,
   and a shorter window carries no frame until software lowers the spread
   for the longest frame its ports send. The wait itself is not shortened.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
@@ -730,7 +729,7 @@ not fixed.
   cycles of margin. ``meter_colour_modes`` runs its meters at rates of 0, so
   refills and coupling are left to ``psfp_meter_rates``.
   ``gate_close_load`` sends frames of at most 1,518 bytes on every port and
-  lowers ``LATENCY_SPREAD`` to 1,273 ns for them, as Egress Scheduler
+  lowers ``LATENCY_SPREAD`` to 1,286 ns for them, as Egress Scheduler
   section 6.2.3 allows, so no closing gate is run with the twelve-port reset
   value. It allows losses on every port of its twelve-port load as long as
   each is counted.

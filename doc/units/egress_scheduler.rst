@@ -612,25 +612,21 @@ the other ports.
 Ports  Dequeue     Competitors   Read          Frame start  Greatest   Reset of
        arbitration ``k``         arbitration   limit        latency    SPREAD
 ====== =========== ============= ============= ============ ========== ==========
-4      10 cycles   8             33 cycles     none         170.9 ns   107 ns
-5      12 cycles   10            41 cycles     none         193.1 ns   129 ns
-6      14 cycles   12            49 cycles     none         215.4 ns   151 ns
-7      16 cycles   14            57 cycles     none         237.6 ns   173 ns
-8      18 cycles   16            67 cycles     none         264.2 ns   195 ns
-9      20 cycles   18            75 cycles     none         286.4 ns   218 ns
-10     22 cycles   20            83 cycles     none         308.6 ns   240 ns
-11     24 cycles   20            83 cycles     7,168 ns     7,481.1 ns 7,412 ns
-12     26 cycles   20            83 cycles     7,168 ns     7,485.5 ns 7,417 ns
+4      10 cycles   8             33 cycles     none         170.9 ns   115 ns
+5      12 cycles   10            41 cycles     none         193.1 ns   138 ns
+6      14 cycles   12            49 cycles     none         215.4 ns   160 ns
+7      16 cycles   14            57 cycles     none         237.6 ns   182 ns
+8      18 cycles   16            67 cycles     none         264.2 ns   209 ns
+9      20 cycles   18            75 cycles     none         286.4 ns   231 ns
+10     22 cycles   20            83 cycles     none         308.6 ns   253 ns
+11     24 cycles   20            83 cycles     7,168 ns     7,481.1 ns 7,426 ns
+12     26 cycles   20            83 cycles     7,168 ns     7,485.5 ns 7,430 ns
 ====== =========== ============= ============= ============ ========== ==========
 
-The reset values of LATENCY_SPREAD lie 8 to 14 ns below the greatest latency
-less MIN_LATENCY, because they leave out the fill share. A frame that meets
-the whole read arbitration can therefore end up to 14 ns after a close.
-
-At reset a window of the default build therefore loses 228 ns, and one of
-the twelve-port build 7,450 ns. Where no port sends frames longer than ``L``
+At reset a window of the default build therefore loses 242 ns, and one of
+the twelve-port build 7,463 ns. Where no port sends frames longer than ``L``
 bytes, software may lower LATENCY_SPREAD of an eleven- or twelve-port build
-by the frame start limit for 9,216 bytes less that for ``L`` bytes (to 1,273
+by the frame start limit for 9,216 bytes less that for ``L`` bytes (to 1,286
 ns at twelve ports for frames of up to 1,518 bytes). With
 ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth rank with
 the channels that only fill and wait for the fill share, so the greatest
@@ -950,7 +946,7 @@ Offset          Name                         Access Reset        Description
 =============== ============================ ====== ============ ===============================================
 
 LATENCY_SPREAD resets to the value of the build's port count in section
-6.2.3 (0x000000C3, 195 ns, in the default build). The list RAMs are not
+6.2.3 (0x000000D1, 209 ns, in the default build). The list RAMs are not
 reset, so an entry reads as written and an entry never written reads an
 undefined value. MIN_LATENCY is taken when a list starts
 after a commit or a time step, so a change acts from the next commit.

@@ -755,7 +755,7 @@ package arn_tb_limits_tests_pkg;
     localparam longint TRAFFIC_PS    = 40_000_000;
     // LATENCY_SPREAD for frames of up to 1,518 bytes on every port, from the
     // reset values of eleven and twelve ports less 6,144 ns of frame start
-    localparam int     SPREAD_1518_NS = (NUM_PORTS == 11) ? 1_268 : 1_273;
+    localparam int     SPREAD_1518_NS = (NUM_PORTS == 11) ? 1_282 : 1_286;
 
     arn_frame last_gated;
     int       closed_more_ns;

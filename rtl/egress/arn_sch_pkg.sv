@@ -48,6 +48,7 @@ package arn_sch_pkg;
   // eleven ports on a frame start can wait for FRAME_PORT_LIMIT busy ports.
   localparam int     PORT_LIMIT_RESET  = 10;                   // FRAME_PORT_LIMIT of the reader
   localparam int     START_WORDS       = 4;                    // TX_THRESHOLD of the MAC
+  localparam int     FILL_SHARE        = 32;                   // reader cycles per fill pick
   localparam int     PICK_CYCLES       = 2;                    // open time to the request edge
   localparam longint PICK_GREATEST_PS  = 65_300;               // request edge to the pins
   localparam longint LINE_MODEL_PS     = 5_600;
@@ -56,13 +57,22 @@ package arn_sch_pkg;
 
   function automatic int spread_reset_ns();
     int     rivals;
+    int     reads;
+    int     fill;
     int     cycles;
     int     cells;
     longint start_ps;
     longint total_ps;
     rivals   = ((NUM_CHANNELS < 2 * PORT_LIMIT_RESET + 1) ? NUM_CHANNELS
                                                          : 2 * PORT_LIMIT_RESET + 1) - 1;
-    cycles   = PICK_CYCLES + 2 * NUM_DEST + START_WORDS * (rivals + 1) - (2 * START_WORDS - 1);
+    reads    = START_WORDS * (rivals + 1) - (2 * START_WORDS - 1);
+    // The reader's fill share can take 2 cycles in every 32 of the wait. The
+    // iteration starts above the wait, so it settles on the longest one.
+    fill     = 2 * ((2 * reads + FILL_SHARE - 1) / FILL_SHARE) + 2;
+    for (int i = 0; i < 3; i++) begin
+      fill = 2 * ((reads + fill + FILL_SHARE - 1) / FILL_SHARE);
+    end
+    cycles   = PICK_CYCLES + 2 * NUM_DEST + reads + fill;
     start_ps = 0;
     if (NUM_PORTS - 1 >= PORT_LIMIT_RESET) begin
       cells    = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;

@@ -912,15 +912,15 @@ module tb_sched;
   // LATENCY_SPREAD at reset for each port count, Egress Scheduler section 6.2.3
   function automatic longint spread_reset(int ports);
     case (ports)
-      4:       return 107;
-      5:       return 129;
-      6:       return 151;
-      7:       return 173;
-      8:       return 195;
-      9:       return 218;
-      10:      return 240;
-      11:      return 7412;
-      default: return 7417;
+      4:       return 115;
+      5:       return 138;
+      6:       return 160;
+      7:       return 182;
+      8:       return 209;
+      9:       return 231;
+      10:      return 253;
+      11:      return 7426;
+      default: return 7430;
     endcase
   endfunction
 
