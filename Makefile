@@ -256,6 +256,7 @@ TOP_TEST_PACKAGES := arn_tb_tests_pkg arn_tb_stream_tests_pkg arn_tb_gate_tests_
 TOP_TEST_PACKAGES += arn_tb_table_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_reset_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_overload_tests_pkg
+TOP_TEST_PACKAGES += arn_tb_start_tests_pkg
 TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
 
 top-build-%:

@@ -202,6 +202,7 @@ module arn_tb_top;
     if (test == null) test = arn_tb_table_tests_pkg::create_table_test(name, env);
     if (test == null) test = arn_tb_reset_tests_pkg::create_reset_test(name, env);
     if (test == null) test = arn_tb_overload_tests_pkg::create_overload_test(name, env);
+    if (test == null) test = arn_tb_start_tests_pkg::create_start_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();

@@ -24,6 +24,7 @@ dv/tb/arn_tb_cover_tests_pkg.sv
 dv/tb/arn_tb_table_tests_pkg.sv
 dv/tb/arn_tb_reset_tests_pkg.sv
 dv/tb/arn_tb_overload_tests_pkg.sv
+dv/tb/arn_tb_start_tests_pkg.sv
 dv/tb/arn_tb_cover.sv
 dv/tb/arn_tb_cover_dpi.cpp
 dv/tb/arn_tb_top.sv
