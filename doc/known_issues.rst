@@ -79,13 +79,13 @@ listed in the following table.
        rise together, and the first byte follows 153 to 621 ns later, where
        Egress Scheduler section 6.2.3 gives at most 241 ns from the request
        with both arbitration terms on a free line, and the cut of the
-       preemptable frame adds a few XGMII cycles. The latency probe does not flag them,
-       because it judges the greatest bound only where the line was free.
-       With the preemptable frames left out of the same openings (a local
-       variant of the test) the express frames start 101 to 124 ns after
-       the opening, 115 to 138 ns after their requests. Starts are
-       therefore slowed by the channels that drain, which section 6.2.2
-       excludes. The cause is not located.
+       preemptable frame adds a few XGMII cycles. The latency probe does
+       not flag them, because it judges the greatest bound only where the
+       line was free. With the preemptable frames left out of the same
+       openings (a local variant of the test) the express frames start 101
+       to 124 ns after the opening, 115 to 138 ns after their requests.
+       Starts are therefore slowed by the channels that drain, which
+       section 6.2.2 excludes. The cause is not located.
 
 2 Features not yet built
 ========================
