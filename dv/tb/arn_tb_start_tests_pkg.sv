@@ -37,7 +37,7 @@ package arn_tb_start_tests_pkg;
   // Express openings on every port behind a preemptable frame
   // ---------------------------------------------------------------------------
   // Every port preempts classes 0 to 3, which are open throughout a cycle of
-  // 5,001 ns. Express class 5 opens for the last WINDOW ns of every cycle on
+  // 5,001 ns. Express class 5 opens for the last window_ns of every cycle on
   // all eight ports at once. In each trial a 1,518-byte class 5 frame waits on
   // every port, and a 1,518-byte preemptable frame reaches every port's pins
   // shortly before the opening, so all eight express channels start their
@@ -48,8 +48,8 @@ package arn_tb_start_tests_pkg;
     localparam int     TRIALS        = 10;
     localparam longint CYCLE_NS      = 5_001;
     localparam int     EXPRESS_CLASS = 5;
-    localparam int     FRAME_BYTES   = 1_518;
-    localparam int     TAG_BYTES     = 4;
+    localparam int     FRAME_BYTES   = 1_518;   // at the pins, FCS included
+    localparam int     TAG_BYTES     = 4;       // VLAN 1 tag, removed at egress
     localparam int     GUARD_BYTES   = 16;
     localparam int     MODEL_CYCLES  = TRIALS + 24;
 
@@ -119,7 +119,7 @@ package arn_tb_start_tests_pkg;
     // preemptable frame on the line. The opening is shown from t - OPEN_LEAD
     // and the selection may see it a few cycles later.
     function longint express_window();
-      int  head_bytes = FRAME_BYTES - TAG_BYTES - 4;
+      int  head_bytes = FRAME_BYTES - 4;
       int  owed_bytes = FIRST_CUT_BYTES + RESET_WIRE_OVERHEAD;
       int  fit_bytes  = owed_bytes + head_bytes + RESET_WIRE_OVERHEAD + GUARD_BYTES;
       real fit_ns     = $ceil(real'(fit_bytes) * BYTE_NS);
@@ -144,7 +144,8 @@ package arn_tb_start_tests_pkg;
 
     function arn_frame send_at(int egress, int ingress, int pcp, real ptp_ns);
       arn_frame item;
-      item              = build_frame(station(egress, 0), station(ingress, 0), FRAME_BYTES, 1, pcp);
+      item              = build_frame(station(egress, 0), station(ingress, 0),
+                                      FRAME_BYTES + TAG_BYTES, 1, pcp);
       item.ingress_port = ingress;
       item.ready_ps     = pins[0].reference.sim_of(ptp_ns);
       env.send(item);
@@ -223,7 +224,7 @@ package arn_tb_start_tests_pkg;
     // the preemptable frame is timed to start at the pins LEAD_NS ahead of
     // the opening, after its ingress line time and residence.
     function void queue_trials();
-      real line_ns = real'(FRAME_BYTES + 8) * BYTE_NS;
+      real line_ns = real'(FRAME_BYTES + TAG_BYTES + 8) * BYTE_NS;
       for (int k = 0; k < TRIALS; k++) begin
         real open_ns = real'(openings[k]);
         for (int p = 0; p < NUM_PORTS; p++) begin
