@@ -72,20 +72,23 @@ listed in the following table.
    * - ``top-default-gate_start_burst``
      - Class 5 opens on all eight ports at once while a 1,518-byte
        preemptable frame is on every port's line, with a window that just
-       fits one express frame by the fit test (``make
+       fits one 1,518-byte express frame by the fit test (``make
        top-default.gate_start_burst``, seed 1). The express frames start
-       138 to 607 ns after the opening against 236 ns, and 39 of 80 end up
-       to 234 ns past the close less the guard band. Their dequeue requests
-       rise together, and the first byte follows 153 to 621 ns later, where
+       141 to 635 ns after the opening against 236 ns, and 39 of 80 end up
+       to 263 ns past the close less the guard band. Their dequeue requests
+       rise together, and the first byte follows 156 to 651 ns later, where
        Egress Scheduler section 6.2.3 gives at most 241 ns from the request
-       with both arbitration terms on a free line, and the cut of the
-       preemptable frame adds a few XGMII cycles. The latency probe does
-       not flag them, because it judges the greatest bound only where the
-       line was free. With the preemptable frames left out of the same
-       openings (a local variant of the test) the express frames start 101
-       to 124 ns after the opening, 115 to 138 ns after their requests.
-       Starts are therefore slowed by the channels that drain, which
-       section 6.2.2 excludes. The cause is not located.
+       with both arbitration terms on a free line. The MAC sees each
+       express frame eligible 130 to 626 ns after its request
+       (``+mm_latency``) and starts it 25.6 ns later, after the cut of the
+       preemptable frame, so the time is lost between the request and the
+       transmit FIFO. The latency probe does not flag these frames, because
+       it judges the greatest bound only where the line was free. With the
+       preemptable frames left out of the same openings (a local variant of
+       the test) the express frames start 100 to 125 ns after the opening,
+       115 to 139 ns after their requests. Frame starts are therefore
+       slowed by the channels that drain, which section 6.2.2 excludes. The
+       cause is not located.
 
 2 Features not yet built
 ========================

@@ -571,22 +571,21 @@ flood_preempt       Twelve ports (large build), every PMAC_MASK random,         
                     lost at ingress.
 flood_preempt_off   As flood_preempt with ``MM_CONTROL`` left at 0, so           Overload with PMAC_MASK set and preemption
                     preemptable classes leave whole with SMD-E.                  off.
-gate_start_burst    Every port preempts classes 0 to 3 with verification         Eight express channels starting together
-                    answered by the partner, and class 5 opens on all eight      while every preemptable channel drains
-                    ports at once for the last 1,603 ns of a 5,001-ns cycle.     (Egress Scheduler, section 6.2.2). Ten
-                    The window just fits one 1,518-byte frame (1,514 at the      openings stepped by 0.45 core and 0.41
-                    pins) by the fit test, with the first cut of a preemptable   XGMII cycles.
-                    frame in the bytes owed, a GUARD_BAND of 16 bytes and the
-                    reset MIN_LATENCY, LATENCY_SPREAD and OPEN_LEAD. In each of
-                    ten trials a class 5 frame waits on every port and a
-                    1,518-byte preemptable frame starts at every port's pins
-                    shortly before the opening. Every express frame starts in
-                    its own window, no later than MIN_LATENCY +
-                    LATENCY_SPREAD - OPEN_LEAD + 8 ns (236 ns) after the
-                    opening, every span keeps its gate and the guard band, a
-                    preemptable fragment is on the line at every opening,
-                    every preemptable frame is cut once and no frame is lost.
-                    The worst start is printed.
+gate_start_burst    Every port preempts classes 0 to 3 with verification         Eight express channels starting together while
+                    answered by the partner, and class 5 opens on all eight      every preemptable channel drains (Egress
+                    ports at once for the last 1,606 ns of a 5,001-ns cycle. The Scheduler, section 6.2.2). Ten openings stepped
+                    window just fits one 1,518-byte frame by the fit test, with  by 0.45 core and 0.41 XGMII cycles.
+                    the first cut of a preemptable frame in the bytes owed, a
+                    GUARD_BAND of 16 bytes and the reset MIN_LATENCY,
+                    LATENCY_SPREAD and OPEN_LEAD. In each of ten trials a class
+                    5 frame waits on every port and a 1,518-byte preemptable
+                    frame starts at every port's pins shortly before the
+                    opening. Every express frame starts in its own window, no
+                    later than MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD + 8 ns
+                    (236 ns) after the opening, every span keeps its gate and
+                    the guard band, a preemptable fragment is on the line at
+                    every opening, every preemptable frame is cut once and no
+                    frame is lost. The worst start is printed.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
