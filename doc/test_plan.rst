@@ -609,6 +609,21 @@ residence_loaded    Default and large builds. One egress port E preempts classes
 residence_starts    As residence_loaded on the large build, with streams of      Frame starts on every port channel but E's
                     frames of 64 to 200 bytes, so that the other ports start a   while the express frames start.
                     frame every 67 to 176 ns.
+gate_start_burst    Every port preempts classes 0 to 3 with verification         Eight express channels starting together while
+                    answered by the partner, and class 5 opens on all eight      every preemptable channel drains (Egress
+                    ports at once for the last 1,606 ns of a 5,001-ns cycle. The Scheduler, section 6.2.2). Ten openings stepped
+                    window just fits one 1,518-byte frame by the fit test, with  by 0.45 core and 0.41 XGMII cycles.
+                    the first cut of a preemptable frame in the bytes owed, a
+                    GUARD_BAND of 16 bytes and the reset MIN_LATENCY,
+                    LATENCY_SPREAD and OPEN_LEAD. In each of ten trials a class
+                    5 frame waits on every port and a 1,518-byte preemptable
+                    frame starts at every port's pins shortly before the
+                    opening. Every express frame starts in its own window, no
+                    later than MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD + 8 ns
+                    (236 ns) after the opening, every span keeps its gate and
+                    the guard band, a preemptable fragment is on the line at
+                    every opening, every preemptable frame is cut once and no
+                    frame is lost. The worst start is printed.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
