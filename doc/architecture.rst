@@ -186,7 +186,11 @@ same way.
 The reader issues at most one cell a cycle to the editor on ``bm_edit_valid``
 with its channel (a pulse), the descriptor travelling with the start word. A
 channel's reads are limited by ``tx_free``, the free entries of its transmit
-FIFO as seen from the core, less the words already in flight. The editor is a
+FIFO as seen from the core, less the words already in flight. The reader
+ranks the channels whose frame is at the pins by the words they hold, and for
+a preemptable channel it takes that state from the port's progress report to
+the scheduler (``mac_bm_pmac_busy``), because the MAC merge queue takes words
+from the FIFO before the frame starts. The editor is a
 fixed-latency pipeline and writes each output word into the channel's FIFO
 with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 ``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit

@@ -481,10 +481,15 @@ than were issued for the frame. The words held are ``PORT_TX_FIFO_DEPTH -
 tx_free + pending`` plus the writes of the last two cycles, which the
 registered ``tx_free`` may not show yet. This count is never low, so a frame
 is taken to be at the pins only after one of its words has left the FIFO.
-The mark needs no signal from the MAC, and it is cleared by the first read
-of the channel's next frame. Note that a preemptable frame is marked once the
-MAC merge queue takes its first word, and stays marked while it is
-preempted.
+The mark is cleared by the first read of the channel's next frame. The FIFO
+of a preemptable channel drains into the MAC merge queue ahead of the line,
+also while its frame waits behind an express frame or a hold, so that
+channel's frame is at the pins only while the port's progress report
+``mac_sch_pmac_busy`` (Arnhem-TSN Port MAC, section 3.5.6) is also high,
+which it is from the frame's first byte at the pins to its last and while the
+frame is preempted. The report lags the pins by up to 64 ns, which the words
+in the MAC merge queue cover. The buffer manager takes the report of every
+port on ``mac_bm_pmac_busy``.
 
 Every port channel has one of four ranks, given in the following table from
 the highest. The threshold values are constants of the reader.
@@ -599,10 +604,11 @@ are issued, so it takes at most 4 reads ahead of short frames and none
 ahead of an urgent one.
 
 A preemptable channel drains up to 9 words into the MAC merge queue faster
-than its line, at the start or resume of a fragment. It then ranks as
-urgent while the queue still holds those words, and it takes up to 9 reads
-ahead of the other urgent frames. A frame that is preempted does not drain
-and leaves the urgent and short ranks once it holds 8 words.
+than its line, at the start or resume of a fragment. While its frame is at
+the pins it then ranks as urgent while the queue still holds those words, and
+it takes up to 9 reads ahead of the other urgent frames. A frame that waits
+to start is not at the pins and takes none. A frame that is preempted does
+not drain and leaves the urgent and short ranks once it holds 8 words.
 
 Within this budget and cover, overload delays the start of the next frames
 and the queues behind them, and a frame in progress is kept fed. The queues then fill and

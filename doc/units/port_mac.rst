@@ -683,8 +683,8 @@ section 2). The scheduler waits for express bytes still owed to the line,
 for a closed gate or for shaper credit, and the dequeue arbitration takes up
 to ``2 x NUM_DEST`` cycles when several ports request (Egress Scheduler,
 section 6.2). The reader skips a cycle when the next cell lies in the bank
-being written, serves the channel with the most room first and keeps an idle
-cycle after a tail word (Buffer Manager, section 5). An express frame still
+being written, serves the channels by rank (Buffer Manager, section 5) and keeps an idle
+cycle after a tail word. An express frame still
 in the transmit FIFO delays the next one until it has been sent. The minimum
 therefore holds for every 64-byte express frame. Longer frames are not
 covered by these bounds, because the terminate lane and ``TX_THRESHOLD``
@@ -774,7 +774,8 @@ Signal                      Dir   Width  Description
 =========================== ===== ====== ===================================================
 ``sch_mac_hold``            in    1      Hold and release (section 3.5.5)
 ``mac_sch_preempt_active``  out   1      Preemption active (section 3.5.2)
-``mac_sch_pmac_busy``       out   1      ``busy`` of the snapshot
+``mac_sch_pmac_busy``       out   1      ``busy`` of the snapshot, also to the buffer manager
+                                         (``mac_bm_pmac_busy``)
 ``mac_sch_pmac_sent``       out   14     ``sent`` of the snapshot, bytes
 ``mac_sch_pmac_ended``      out   4      ``ended`` of the snapshot, wraps
 ``mac_sch_add_frag_size``   out   2      ``ADD_FRAG_SIZE`` in use in the port domain, from

@@ -18,7 +18,7 @@ package arn_tb_start_tests_pkg;
 
   // Reset values of the default build (Egress Scheduler, sections 3 and 6.2.3)
   localparam int          RESET_MIN_LATENCY_NS  = 56;
-  localparam int          RESET_SPREAD_NS       = 195;
+  localparam int          RESET_SPREAD_NS       = 209;
   localparam int          RESET_OPEN_LEAD_NS    = 23;
   localparam int          RESET_WIRE_OVERHEAD   = 24;
   localparam int          RESET_BYTE_TIME       = 32'h0000_CCCD;
