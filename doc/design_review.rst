@@ -541,8 +541,9 @@ findings are listed in the following table.
        and the reserved FIFO is expanded first. The class-0 flood is express
        and is refused at its own FIFO's threshold (Arnhem-TSN Queue Manager,
        section 2.2).
-     - ``unit-qm`` case ``express flood``. The twelve-port flood itself is
-       not run (known-issues list).
+     - ``unit-qm`` case ``express flood``, ``top-large.reserved_flood``
+       (fails before the fix, 27 of 2,200 class-7 copies refused on seed 1)
+       and ``top-large.mask_write_load``.
    * - R3-3
      - The residence target is met only while few priority copies wait
        ahead of an express copy. Best-effort classes left express by
@@ -553,11 +554,15 @@ findings are listed in the following table.
      - A reserved copy waits only for reserved copies, and every class with
        time-critical express streams must be set in PRIORITY_MASK
        (Arnhem-TSN Queue Manager, section 2.3). An express class outside
-       PRIORITY_MASK keeps the 393 ns case, and the latency terms at twelve
-       ports are unchanged. Both stay in the known-issues list.
+       PRIORITY_MASK can still wait behind express broadcasts, and the
+       latency terms at twelve ports are unchanged. Both stay in the
+       known-issues list.
      - ``unit-qm`` cases ``room and priority`` and ``express flood``.
-       ``top-default.residence_busy`` and ``top-large.residence_burst``
-       measure the cases that the target names.
+       ``top-large.residence_reserved_burst`` (class 7 behind 121 express
+       copies, 688.6 ns before the fix, 229.9 ns after) and
+       ``top-large.residence_express_burst`` (class 4, 688.6 ns, listed as
+       failing). ``top-default.residence_busy``, ``top-large.residence_burst``
+       and ``residence_loaded`` measure the cases that the target names.
    * - R3-4
      - The Queue Manager document did not say in which cycle arriving frames
        follow a new mask, and a switch at the write would overflow a FIFO.
@@ -599,3 +604,88 @@ findings are listed in the following table.
        Specification, section 4).
      - ``top-default.reset_core_config``, ``unit-mac`` case
        ``core_reset_registers``.
+
+1.7 Review of the three frame FIFOs and the ranked reader
+---------------------------------------------------------
+
+The three frame FIFOs chosen at admission and the reader's ranks were
+reviewed from the documents by a reviewer who had no part in them. The
+findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R4-1
+     - A class-4 unicast of a stream waits in the bulk FIFO behind 12
+       broadcasts when software clears PMAC_MASK bit 4 of its port. The next
+       frame of the stream goes to the express FIFO and is linked about 100
+       cycles before it, so the port sends the stream out of order.
+     - medium
+     - None. A move to a FIFO expanded earlier can reorder the moved
+       queues, which Arnhem-TSN Queue Manager, section 2.4 and the
+       known-issues list state.
+     - None. ``top-large.mask_write_load`` moves only classes without
+       traffic.
+   * - R4-2
+     - PRIORITY_MASK applies to every port, so a class that carries a
+       reserved stream on one port and an unpoliced broadcast flood on
+       another fills the reserved FIFO. Eleven ports of class-7 unicast at
+       line rate and one port flooding class-5 broadcasts with
+       PRIORITY_MASK 0xE0 offer 327 million reserved copies a second
+       against about 286 million of expansion.
+     - medium
+     - None in hardware. The rule for software keeps to PRIORITY_MASK the
+       classes of reserved streams, whose rate their meters bound
+       (Arnhem-TSN Queue Manager, section 2.3). Listed in the known-issues
+       list.
+     - None.
+   * - R4-3
+     - An express frame of a class in PRIORITY_MASK in the twelve-port
+       build: the derived arbitration terms alone exceed the residence
+       target, and a port whose preemptable frame has been read in full is
+       idle for the frame start limit, so its express frame can wait for
+       ten busy ports to read frames of 9,216 bytes (up to 7,168 ns).
+     - high
+     - None. Both are in the known-issues list with their derived figures.
+     - ``top-large.residence_loaded`` and ``residence_starts`` (worst
+       197.8 ns with every other port transmitting) do not reach either
+       case.
+   * - R4-4
+     - A starting express channel ranks below channels at the pins, so
+       eight express starts behind draining preemptable frames could wait
+       about 200 cycles against the 68 of Egress Scheduler section 6.2.2.
+     - high
+     - A start ranks above every frame at the pins that holds four words or
+       more, until four words of it are issued (Arnhem-TSN Buffer Manager,
+       section 5). Section 6.2.2 counts the fill share, and the reset values
+       of LATENCY_SPREAD include it.
+     - ``top-default.gate_start_burst`` fails with this reader and with the
+       one before it (listed in the known-issues list).
+       ``top-default.gate_hold`` with ``+sch_latency`` passes.
+   * - R4-5
+     - The MAC merge queue takes up to 9 words from the preemptable FIFO
+       before its frame starts, so a preemptable frame waiting behind an
+       express frame was taken to be at the pins and ranked urgent, which
+       gave up to 136 reads in the default build to lines that were not
+       draining.
+     - high
+     - A preemptable channel is at the pins only while the port's progress
+       report ``mac_bm_pmac_busy`` is high (Arnhem-TSN Buffer Manager,
+       section 5).
+     - ``top-large.flood_preempt_off`` with ``SEED=3`` (transmit underrun
+       before the fix, passes after, as do seeds 1 and 2).
+   * - R4-6
+     - The known-issues list recorded that a reader serving frames at the
+       pins first underran at the same time as the old one, which
+       contradicts the claim of the service bound.
+     - high
+     - That reader counted the words held against a 32-word FIFO while the
+       port FIFOs hold 16, so no frame was ever marked at the pins.
+       ``PORT_TX_FIFO_DEPTH`` and ``CPU_TX_FIFO_DEPTH`` now give both depths.
+     - ``top-large.flood_preempt`` and ``flood_preempt_off`` (seeds 1 to 3).
