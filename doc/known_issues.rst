@@ -71,21 +71,17 @@ listed in the following table.
        preemptable frame is on every port's line, with a window that just
        fits one 1,518-byte express frame by the fit test (``make
        top-default.gate_start_burst``, seed 1). The express frames start
-       141 to 635 ns after the opening against 236 ns, and 39 of 80 end up
-       to 263 ns past the close less the guard band. Their dequeue requests
-       rise together, and the first byte follows 156 to 651 ns later, where
-       Egress Scheduler section 6.2.3 gives at most 241 ns from the request
-       with both arbitration terms on a free line. The MAC sees each
-       express frame eligible 130 to 626 ns after its request
-       (``+mm_latency``) and starts it 25.6 ns later, after the cut of the
-       preemptable frame, so the time is lost between the request and the
-       transmit FIFO. The latency probe does not flag these frames, because
-       it judges the greatest bound only where the line was free. With the
-       preemptable frames left out of the same openings (a local variant of
-       the test) the express frames start 100 to 125 ns after the opening,
-       115 to 139 ns after their requests. Frame starts are therefore
-       slowed by the channels that drain, which section 6.2.2 excludes. The
-       cause is not located.
+       205.7 to 617.2 ns after the opening against a bound of 250 ns, and
+       44 spans end past the close less the guard band, by up to 230.8 ns.
+       The reader before the ranked one gave 141 to 635 ns and 39 such
+       spans, so the ranks did not cause it. With the preemptable frames
+       left out of the same openings the express frames start 100 to 125 ns
+       after the opening. A probe of the reader showed no express job
+       reaching it for over 700 ns after the openings while every
+       preemptable channel was read, so the time is lost ahead of the
+       reader. The cause is not located, and until it is a gate can be
+       overrun when many ports open an express window at once behind
+       preemptable frames.
 
 2 Features not yet built
 ========================
@@ -599,6 +595,17 @@ not fixed.
   streams in PRIORITY_MASK (Arnhem-TSN Queue Manager, section 2.3), and a
   class-7 unicast behind the same burst meets the target (``make
   top-large.residence_reserved_burst``).
+* PRIORITY_MASK applies to every port, so an unpoliced flood of a class
+  that carries reserved streams elsewhere fills the reserved frame FIFO,
+  and reserved copies are then refused at its room threshold (derived: 327
+  million reserved copies a second against about 286 million of expansion
+  at twelve ports). The rule for software keeps to PRIORITY_MASK the classes
+  of reserved streams, which their meters bound (Arnhem-TSN Queue Manager,
+  section 2.3).
+* In builds of eleven and twelve ports, a port whose preemptable frame has
+  been read in full is not busy, so its express frame waits for the frame
+  start limit like any start on an idle port, up to 7,168 ns behind ten
+  ports reading frames of 9,216 bytes. This is derived and not run.
 * The latency terms of the selection-to-pins path (Egress Scheduler,
   section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
   and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
