@@ -76,10 +76,7 @@ listed in the following table.
        The reader before the ranked one gave 141 to 635 ns and 39 such
        spans, so the ranks did not cause it. With the preemptable frames
        left out of the same openings the express frames start 100 to 125 ns
-       after the opening. A probe of the reader showed no express job
-       reaching it for over 700 ns after the openings while every
-       preemptable channel was read, so the time is lost ahead of the
-       reader. The cause is not located, and until it is a gate can be
+       after the opening. The cause is not located, and until it is a gate can be
        overrun when many ports open an express window at once behind
        preemptable frames.
 
