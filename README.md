@@ -41,8 +41,8 @@ The following work today and are covered by the tests under `make test`.
 | Forwarding | ingress arbiter with a CPU share, 802.1Q and R-tag parsing, 4,096-entry VLAN table, 16K-entry two-way FDB with wire-speed learning at completion, aging and static entries, traps, directed CPU sends |
 | Stream identification and policing | exact match on DA and VID in two hash ways with a stash, double-buffered stream and filter tables, 256 stream gates with their own schedules, 512 two-rate three-color meters, maximum SDU with blocking, per-stream counters |
 | FRER | sequence generation, splitting, 256 recovery functions with the vector and match algorithms, reset timeout, latent-error detection, R-tag insertion and stripping per port |
-| Buffer manager | 32-byte cells in four banks with balanced allocation, cached free stacks, reference counts, release by channel segments, pipelined two-stage admission with reservations, a dynamic threshold and the FRER refund, egress reader |
-| Queue manager | eight queues per port, two frame FIFOs with priority classes first, descriptor lists in three one-port RAMs, CPU timestamp FIFOs |
+| Buffer manager | 32-byte cells in four banks with balanced allocation, cached free stacks, reference counts, release by channel segments, pipelined two-stage admission with reservations, a dynamic threshold and the FRER refund, egress reader that ranks frames at the pins ahead of starts and fills |
+| Queue manager | eight queues per port, reserved, express and bulk frame FIFOs chosen at admission, descriptor lists in three one-port RAMs, CPU timestamp FIFOs |
 | Egress scheduler | 802.1Qbv gate control lists with swap at the configuration change time, open-time sweep, guard band, hold and release, strict priority, credit-based shapers with credit limits, DWRR, late selection, maximum SDU discard per class |
 | Egress editor | VLAN tag add, strip and rewrite, R-tag insert and strip, PCP remapping, padding |
 | Management | AXI4-Lite slave, register bus, 64-bit statistics per port, class, stream and recovery function, CPU stream adapters, egress timestamp FIFO, interrupt |
