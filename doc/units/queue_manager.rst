@@ -18,7 +18,6 @@ The unit is built from the following modules.
 Module                Function
 ===================== ======================================================
 ``arn_qm_expand``     Class maps, frame FIFOs, room, copy expansion and edits
-``arn_qm_frame_fifo`` One frame FIFO, records in ``arn_flop_array``
 ``arn_qm_free_list``  Descriptor free stack, register cache, fresh counter
 ``arn_queue_manager`` Queue state, RAMs, dequeue arbitration, jobs, registers
 ===================== ======================================================
@@ -78,8 +77,9 @@ Each FIFO has ``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build, 29
 in the twelve-port build), one entry per frame. The burst it is sized for is
 ``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
 while earlier frames are still being expanded, plus four frames in the
-admission pipeline. The records are kept in ``arn_flop_array``, because a
-FIFO of the twelve-port build holds more than 4,096 bits.
+admission pipeline. Each FIFO is an ``arn_fifo``, whose flop array keeps a
+FIFO of the twelve-port build, which holds more than 4,096 bits, in slices
+under the layout flow's array limit.
 
 The room bit of a FIFO is decoded from its own level in the present cycle, so
 a copy admitted on a high bit seen three cycles or less before its frame

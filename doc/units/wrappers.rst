@@ -194,7 +194,9 @@ releases it on the ``STAGES``-th rising edge after the input is released.
 4 arn_fifo
 ==========
 
-``arn_fifo`` is a synchronous show-ahead FIFO of ``DEPTH`` words in flops.
+``arn_fifo`` is a synchronous show-ahead FIFO of ``DEPTH`` words in flops,
+kept in an ``arn_flop_array`` (section 6) so that a wide FIFO stays under the
+array limit of the layout flow.
 ``rd_data`` shows the oldest word while ``rd_valid`` is high. ``level`` is the
 number of words held. ``wr_ready`` is low exactly when ``level`` equals
 ``DEPTH``, also in a cycle with a read, so a full FIFO takes no write until

@@ -20,7 +20,6 @@ module arn_fifo #(
 
   localparam int PW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
   logic [PW-1:0]    wr_ptr_q;
   logic [PW-1:0]    rd_ptr_q;
   logic [LW-1:0]    level_q;
@@ -31,7 +30,6 @@ module arn_fifo #(
   assign rd_valid = (level_q != '0);
   assign push     = wr_valid && wr_ready;
   assign pop      = rd_valid && rd_ready;
-  assign rd_data  = mem_q[rd_ptr_q];
   assign level    = level_q;
 
   // pointers and fill level
@@ -54,10 +52,17 @@ module arn_fifo #(
   end
 
   // storage, data only
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem_q[wr_ptr_q] <= wr_data;
-    end
-  end
+  arn_flop_array #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .AW    (PW)
+  ) u_store (
+    .wr_clk  (clk),
+    .wr_en   (push),
+    .wr_addr (wr_ptr_q),
+    .wr_data (wr_data),
+    .rd_addr (rd_ptr_q),
+    .rd_data (rd_data)
+  );
 
 endmodule

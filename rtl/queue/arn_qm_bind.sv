@@ -39,18 +39,3 @@ bind arn_qm_free_list arn_qm_free_list_checker u_free_list_checker (
   .fresh_q         (fresh_q),
   .free_regs_count (free_regs_count)
 );
-
-bind arn_qm_frame_fifo arn_fifo_checker #(
-  .WIDTH (WIDTH),
-  .DEPTH (DEPTH),
-  .LW    (LW)
-) u_fifo_checker (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .wr_valid (wr_valid),
-  .wr_ready (wr_ready),
-  .rd_valid (rd_valid),
-  .rd_ready (rd_ready),
-  .rd_data  (rd_data),
-  .level    (level)
-);

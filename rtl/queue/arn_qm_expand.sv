@@ -132,7 +132,7 @@ module arn_qm_expand
   end
 
   for (genvar f = 0; f < NUM_COPY_FIFOS; f++) begin : g_fifo
-    arn_qm_frame_fifo #(
+    arn_fifo #(
       .WIDTH ($bits(qm_frame_t)),
       .DEPTH (FRAME_FIFO_DEPTH),
       .LW    (FRAME_LEVEL_W)

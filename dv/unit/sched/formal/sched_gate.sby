@@ -27,10 +27,10 @@ cover_express: smtbmc bitwuzla
 engine: abc bmc3
 
 [script]
-bmc: read_slang -D ARN_FORMAL_PROOF arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
-bmc_small: read_slang -D ARN_FORMAL_PROOF -D ARN_FORMAL_SHORT_FRAMES -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
-cover_hold: read_slang -D ARN_FORMAL_COVER_HOLD -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
-cover_express: read_slang -D ARN_FORMAL_COVER_EXPRESS -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+bmc: read_slang -D ARN_FORMAL_PROOF arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_flop_array.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+bmc_small: read_slang -D ARN_FORMAL_PROOF -D ARN_FORMAL_SHORT_FRAMES -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_flop_array.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+cover_hold: read_slang -D ARN_FORMAL_COVER_HOLD -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_flop_array.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
+cover_express: read_slang -D ARN_FORMAL_COVER_EXPRESS -D ARN_FORMAL_SMALL arn_pkg.sv arn_sch_pkg.sv arn_fifo.sv arn_flop_array.sv arn_sch_credit.sv arn_sch_select.sv arn_sch_hold.sv arn_sch_gate_contract.sv arn_egress_scheduler.sv tb_sch_gate_formal.sv --top tb_sch_gate_formal
 engine: read_slang -D ARN_FORMAL_PROOF arn_pkg.sv arn_sch_pkg.sv arn_sch_gate_pkg.sv arn_ram_1rw_formal.sv arn_sch_commit.sv arn_sch_search.sv arn_sch_gate_cycle.sv arn_sch_gate_entry.sv arn_sch_gate_queue.sv arn_sch_gate_open.sv arn_sch_gate.sv tb_sch_gate_engine_formal.sv --top tb_sch_gate_engine_formal
 bmc: prep -top tb_sch_gate_formal
 bmc_small: prep -top tb_sch_gate_formal
@@ -60,6 +60,7 @@ engine: setundef -anyseq
 [files]
 ../../../../rtl/pkg/arn_pkg.sv
 ../../../../rtl/common/arn_fifo.sv
+../../../../rtl/common/arn_flop_array.sv
 ../../../../rtl/egress/arn_sch_pkg.sv
 ../../../../rtl/egress/arn_sch_credit.sv
 ../../../../rtl/egress/arn_sch_select.sv
