@@ -654,7 +654,7 @@ findings are listed in the following table.
      - high
      - None. Both are in the known-issues list with their derived figures.
      - ``top-large.residence_loaded`` and ``residence_starts`` (worst
-       197.8 ns with every other port transmitting) do not reach either
+       191.4 ns with every other port transmitting) do not reach either
        case.
    * - R4-4
      - A starting express channel ranks below channels at the pins, so

@@ -483,11 +483,11 @@ not fixed.
 * Forwarding and policing add 7 core cycles to every frame.
 * In the twelve-port build, eleven ports receiving frames of 1,500 to
   9,000 bytes at line rate lose some of them at a full receive FIFO
-  (``RX_OVERFLOW``), 9 frames on six ports with seed 1 and 8 with seed 2
-  of about 300 (``make top-large.residence_loaded``). With seed 1 the
-  losses came in three bursts, each taking frames of two to five ports that
-  started within 0.5 us of each other, which points to the writes of
-  several ports being held at the same time. The same load
+  (``RX_OVERFLOW``), 8 frames on seven ports with seed 1 of about 300
+  (``make top-large.residence_loaded``). With the reader before the ranked
+  one, the losses of seed 1 came in three bursts, each taking frames of two
+  to five ports that started within 0.5 us of each other, which points to
+  the writes of several ports being held at the same time. The same load
   on the eight-port build, and frames of 64 to 200 bytes on twelve ports
   (``make top-large.residence_starts``), lose none. The cause is not
   located. The test counts these losses and does not fail on them.
@@ -610,9 +610,9 @@ not fixed.
   and 220.0 ns at twelve ports behind 132 bulk copies
   (``make top-large.residence_burst``). These figures are derived from the
   documents and not run. With every other port transmitting, the worst
-  measured residence is 180.4 ns at eight ports and 197.8 ns at twelve
+  measured residence is 186.9 ns at eight ports and 191.4 ns at twelve
   (``make top-default.residence_loaded`` and ``make
-  top-large.residence_starts``, seed 1). The other channels start their
+  top-large.residence_loaded``, seed 1). The other channels start their
   frames at random times there, not in the cycle of the express frame's
   start, and the worst lies about 12 core cycles above the residence with
   quiet ports, against the 103 cycles of both arbitration terms at twelve

@@ -776,12 +776,12 @@ that carries the last FCS byte at the receive pins to the cycle that carries
 the start character at the transmit pins.
 
 With every port but the egress port transmitting, the worst residences of
-eight trials were 180.4 ns (class 7) and 174.1 ns (class 5) in
-``make top-default.residence_loaded``, 197.6 ns (class 7) and 184.9 ns
-(class 5) in ``make top-large.residence_loaded``, and 178.6 ns (class 7) and
-197.8 ns (class 5) in ``make top-large.residence_starts``, each with seed 1.
-In the twelve-port runs the eleven loaded ports carried 10.06 lines between
-them with long frames and 11.00 lines with short ones. With long frames, 9
+eight trials were 186.9 ns (class 7) and 174.0 ns (class 5) in
+``make top-default.residence_loaded``, 184.9 ns (class 7) and 191.4 ns
+(class 5) in ``make top-large.residence_loaded``, and 184.8 ns (class 7) and
+185.1 ns (class 5) in ``make top-large.residence_starts``, each with seed 1.
+In the twelve-port runs the eleven loaded ports carried 10.05 lines between
+them with long frames and 11.00 lines with short ones. With long frames, 8
 stream frames were lost at a full receive FIFO (``RX_OVERFLOW``).
 
 The throughput tests print the frames a second and the frame bits a second
