@@ -158,17 +158,18 @@ of ``make synth``, on a copy of this revision's tree, with at most three
 units at a time. The last column gives the mapping script (section 4). A
 unit marked ``not finished`` was still being synthesized when the figures
 were taken, and one marked ``not started`` was waiting for its turn (section
-6). Every unit meets both clocks.
+6). The buffer manager and queue manager rows were taken again on the RTL
+with three frame FIFOs and the ranked reader. Every unit meets both clocks.
 
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
 Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
-``arn_buffer_manager``   203,670   26,189 18,199   16 28       181       -         -          single
+``arn_buffer_manager``   205,432   26,480 18,398   16 45       119       -         -          single
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
 ``arn_port_mac``          70,096    9,337  9,985    4 735      468       2049      1512       speed
-``arn_queue_manager``     76,861   10,366 13,090    4 1222     328       -         -          speed
+``arn_queue_manager``    100,018   13,487 17,185    4 1190     255       -         -          speed
 ``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
 ``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
 ``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
@@ -248,9 +249,13 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port  XGMII 
 ======================== ======= ======== ====== ==== ======== ========== ========= ========== ============
 
 The large buffer manager (420,765 cells before mapping) was stopped 80
-minutes into its run, 19 minutes into mapping. The default buffer manager
-(263,530 cells) spent 57 minutes in the same single-pass mapping, so at that
-rate the large one would have run past the 7,200 s time-out. The egress
+minutes into its run, 19 minutes into mapping. A later run of the ranked
+reader without the three frame FIFOs (``syn/synth.sh -b large
+arn_buffer_manager``) finished in about 10 minutes with 318,823 cells and
+misses the core clock by 95 ps on 420 register endpoints and by 82 ps on 3
+port endpoints, all in admission's per-queue counter update
+(``ref_adm_uncharge`` and ``class_hot_s1`` to ``count_q``, and the input
+``qm_bm_job`` to ``desc_shared_used_q``). The reader keeps 122 ps or more. The egress
 scheduler differs from the default build only in the reset values of five
 flops.
 
@@ -351,23 +356,23 @@ the flow's speed script to 70,409 cells.
 3.6 Buffer manager paths
 ------------------------
 
-The buffer manager has 263,530 cells before mapping, so it is mapped with
-the single-pass ``abc`` script (section 4). It meets the core clock with
-28 ps of slack on register paths and 181 ps on port paths (``syn/synth.sh
--b default arn_buffer_manager``, section 3.1). Its worst paths are listed in
+The buffer manager is mapped with the single-pass ``abc`` script (section
+4). It meets the core clock with 45 ps of slack on register paths and 119 ps
+on port paths (``syn/synth.sh -b default arn_buffer_manager``, section 3.1). Its worst paths are listed in
 the following table, with their start and end named as in the RTL and their
 slack in ps.
 
-================================================ ======================================= =======
-Start                                            End                                     Slack
-================================================ ======================================= =======
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``        28
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``        94
-``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q``  94
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``       98
-port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``        181
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``              190
-================================================ ======================================= =======
+================================================ ============================================ =======
+Start                                            End                                          Slack
+================================================ ============================================ =======
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``             45
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``             51
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``            60
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``shared_used_q``       131
+port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``             119
+port ``qm_bm_job``                               ``arn_bm_admission`` ``desc_shared_used_q``  138
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``                   170
+================================================ ============================================ =======
 
 3.7 Port MAC clock crossings
 ----------------------------

@@ -61,12 +61,15 @@ build unless stated.
 | Eight ports, any-to-any unicast, 64 to 9,216 bytes at full offer (`make top-default.line_rate`) | no loss, egress keeps pace and ends 7.52 to 7.57 us after ingress, within one stored 9,216-byte frame plus 1 us | line rate, no loss |
 | Eight ports, sizes drawn per port, destinations changing every few frames (`make top-default.line_rate_shuffle`) | 76.68 Gb/s in all, no loss, at most 21,727 bytes waiting at one port | line rate, no loss |
 | Four ports, 64 to 9,216 bytes, small build (`make top-small.line_rate`) | no loss, egress ends 7.51 us after ingress | line rate, no loss |
-| RTL line and branch coverage over every unit and top-level run (`make coverage`) | 99.2% of lines and 98.6% of branches, every unit at 94.3% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
+| RTL line and branch coverage over every unit and top-level run (`make coverage`) | 99.0% of lines and 98.4% of branches, every unit at 94.2% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
 | Residence of an express frame, egress idle, worst of 4 trials (`make top-default.residence_idle`) | 152.1 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 172.9 ns (77.8 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
-| Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.93 us of 8.14 us (strict class 7), 11.38 us of 16.74 us (credit class 6), 18.28 us of 38.43 us (credit class 5, sharing the metered stream's queue), 16.42 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
-| The same with the flood preemptable on the egress port (`make top-default.isolation_preempt`) | zero loss; worst 0.18 us of 1.98 us (class 7), 4.43 us of 10.58 us (class 6), 15.54 us of 30.35 us (class 5), 16.46 us of 17.69 us (class 4) | zero loss, within each stream's bound |
+| Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.11 us of 8.14 us (strict class 7), 8.59 us of 16.74 us (credit class 6), 15.71 us of 38.43 us (credit class 5, sharing the metered stream's queue), 15.93 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
+| The same with the flood preemptable on the egress port (`make top-default.isolation_preempt`) | zero loss; worst 0.18 us of 1.98 us (class 7), 4.67 us of 10.58 us (class 6), 12.85 us of 30.35 us (class 5), 15.90 us of 17.69 us (class 4) | zero loss, within each stream's bound |
 | Residence of an express frame of class 4 to 7 on twelve ports, behind a 9,216-byte preemptable frame and 132 broadcast copies of classes 0 to 3, worst of 8 trials (`make top-large.residence_burst`) | 220.0 ns | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of a class-7 frame on twelve ports with PMAC_MASK 0x01 everywhere, behind 121 express copies of class-1 broadcasts (`make top-large.residence_reserved_burst`), and of a class-4 frame behind the same (`make top-large.residence_express_burst`) | 229.9 ns (class 7, in PRIORITY_MASK); 688.6 ns (class 4, missed, see the known-issues list) | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of an express frame behind a 9,216-byte preemptable frame with every other port transmitting, worst of 8 trials per class (`make top-default.residence_loaded`, `make top-large.residence_loaded`) | 186.9 ns at eight ports, 191.4 ns at twelve | 120 core cycles + 143 byte times (381.1 ns) |
+| Twelve ports flooding 18 frames each of 64 to 1,504 bytes, 40% broadcast, random PMAC_MASK, with and without preemption (`make top-large.flood_preempt`, `make top-large.flood_preempt_off`) | no transmit underrun, every copy admitted is delivered (1,039 of 1,041 and 1,137 of 1,151 copies, the rest lost whole at a full receive FIFO and counted) | no frame in progress starved |
 | Gate transition against its scheduled PTP time, at the scheduler's gate state (`make unit-sched`) | worst 2.111 ns over 1,099 transitions | one core cycle (2.222 ns) |
 | Gate transition at the top level, at the gate-state register read with the time base fraction, 376 transitions across a swap and two time steps (`make top-default.gate_timing`), and with entries of 1 to 5 core cycles (`make top-default.gate_short_entries`) | worst 2.111 ns | one core cycle (2.222 ns) |
 | First and last byte of every frame at the pins against its gate window, every gate test (for example `make top-default.gate_short_entries`) | no byte before an opening or after a close less the guard band; first byte 39 to 49 ns after an opening | no byte across a closed gate or its guard band |
@@ -169,32 +172,29 @@ Makefile keeps Python from setting `LC_CTYPE` for the rows that
 `build/logs/times.tsv`, and `make summary` adds them up.
 
 `.ci/run` on a clean clone with an empty home and no locale set, on all
-eight cores of an otherwise idle machine (`make -j 8`), took 12.2 minutes
-(732 s with the package installs), and its 221 checks used 5,449 CPU
-seconds. 210 passed, none failed, and 11 were known failures or recorded
-equivalents. The mutant rows read their unit's cache entries (the compiler
-cache hit 1,913 of 2,599 compiles). The same revision restricted to two
-cores (`taskset -c 0,1 .ci/run`, so `make -j 2`) took 47.9 minutes (2,873 s)
-with 5,693 CPU seconds, with the same verdicts. Earlier runs on a loaded
-machine, with the mutant rows missing the cache, used 13,175 CPU seconds on
-six cores and took 118.8 minutes on two, and CPU seconds measured under such
-load are not comparable with these. The checks of the eight-core run took
-the CPU seconds below.
+eight cores of a machine that also ran two synthesis jobs (`make -j 8`),
+took 15.7 minutes (941 s with the package installs), and its 233 checks used
+6,736 CPU seconds. 222 passed, none failed, and 11 were known failures or
+recorded equivalents. CPU seconds measured under such load run higher than
+on an idle machine. An earlier revision with 221 checks took 12.2 minutes
+and 5,449 CPU seconds on an idle machine, and 47.9 minutes on two cores
+(`taskset -c 0,1 .ci/run`). The checks of the eight-core run took the CPU
+seconds below.
 
 | Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
-| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 285, 221, 162 |
-| Twelve-port tests (`top-large.stream_fill` is the longest) | 9 | 407 |
-| Default tests | 66 | 1,592 |
-| Small-build tests | 6 | 46 |
-| Unit builds | 21 | 692 |
-| Unit runs | 22 | 389 |
-| Mutant rows | 67 | 1,182 |
-| `elab-large`, `elab-default`, `elab-small` | 3 | 89 |
-| Lint | 6 | 50 |
-| Proofs (`make formal`) | 17 | 332 |
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 366, 276, 211 |
+| Twelve-port tests (`top-large.stream_fill` is the longest) | 18 | 858 |
+| Default tests | 69 | 1,863 |
+| Small-build tests | 6 | 53 |
+| Unit builds | 21 | 897 |
+| Unit runs | 22 | 359 |
+| Mutant rows | 67 | 1,270 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 106 |
+| Lint | 6 | 57 |
+| Proofs (`make formal`) | 17 | 418 |
 | Coverage report | 1 | 3 |
-| All checks | 221 | 5,449 |
+| All checks | 233 | 6,736 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
