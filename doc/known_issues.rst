@@ -706,6 +706,9 @@ not fixed.
 4.7 Testbench
 -------------
 
+* The latency probe's greatest bound (Egress Scheduler, section 6.2.4) leaves
+  out the reader's fill share, which section 6.2.3 counts, so it is up to 6
+  core cycles stricter than the derived greatest latency.
 * ``gate_timing`` assumes that ``OPER_GATE_STATES`` and ``CURRENT_TIME``
   are sampled in the same cycle of a register read. ``gate_shaper`` keeps
   its wide tolerances (3.1% of the line for DWRR, 1.3% for CBS), and its
