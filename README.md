@@ -176,10 +176,10 @@ eight cores of a machine that also ran two synthesis jobs (`make -j 8`),
 took 15.7 minutes (941 s with the package installs), and its 233 checks used
 6,736 CPU seconds. 222 passed, none failed, and 11 were known failures or
 recorded equivalents. CPU seconds measured under such load run higher than
-on an idle machine. An earlier revision with 221 checks took 12.2 minutes
-and 5,449 CPU seconds on an idle machine, and 47.9 minutes on two cores
-(`taskset -c 0,1 .ci/run`). The checks of the eight-core run took the CPU
-seconds below.
+on an idle machine. The same checks restricted to two cores (`taskset -c
+0,1 .ci/run`, so `make -j 2`) on an idle machine took 51.8 minutes with
+6,167 CPU seconds, with the same verdicts. The checks of the eight-core run
+took the CPU seconds below.
 
 | Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
