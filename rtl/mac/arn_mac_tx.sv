@@ -196,9 +196,22 @@ module arn_mac_tx
   end
 
   // A long frame fills its FIFO to FIFO_DEPTH - 3 at least (Buffer Manager, section 5).
+  // Below four words a frame starts only with its last word in hand, because
+  // the reader ranks its next words as a start and cannot bring them within
+  // the few cycles that a line fed from one to three words allows.
   localparam int THRESHOLD_MAX = FIFO_DEPTH - 4;
+  localparam int START_WORDS   = 4;
   logic [CW-1:0] threshold;
-  assign threshold = (int'(cfg_tx_threshold) > THRESHOLD_MAX) ? CW'(THRESHOLD_MAX) : CW'(cfg_tx_threshold);
+
+  always_comb begin
+    if (int'(cfg_tx_threshold) > THRESHOLD_MAX) begin
+      threshold = CW'(THRESHOLD_MAX);
+    end else if (int'(cfg_tx_threshold) < START_WORDS) begin
+      threshold = CW'(START_WORDS);
+    end else begin
+      threshold = CW'(cfg_tx_threshold);
+    end
+  end
 
   // express channel, read straight from its FIFO
   assign express_complete = frames_written[0] != lasts_read_q[0];

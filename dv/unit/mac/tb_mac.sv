@@ -601,19 +601,40 @@ module tb_mac;
     tx_written_last[channel][tx_write_tag[channel]] = word.last;
   endfunction
 
+  // Paced writes
+  // With tx_pace_cycles set, the first four words of every frame are written
+  // at least that many core cycles apart on their channel, and the rest at
+  // the write percentage.
+  int     tx_pace_cycles;
+  longint tx_last_write_cycle [2];
+
+  function automatic bit tx_held(int channel);
+    int index;
+    if (tx_pace_cycles == 0 || tx_words[channel].size() == 0) begin
+      return 1'b0;
+    end
+    index = tx_words[channel][0].start ? 0 : tx_written_words[channel][tx_write_tag[channel]];
+    return (index < 4) && (cycle - tx_last_write_cycle[channel] < longint'(tx_pace_cycles));
+  endfunction
+
+  function automatic bit tx_can_write(int channel);
+    return tx_words[channel].size() != 0 && tx_room(channel) && !tx_held(channel);
+  endfunction
+
   always @(posedge core_clk) begin
     int channel;
     if (core_rst_n && ($urandom_range(99) < tx_write_percent)) begin
       channel = $urandom_range(1);
-      if (tx_words[channel].size() == 0 || !tx_room(channel)) begin
+      if (!tx_can_write(channel)) begin
         channel = 1 - channel;
       end
       edit_mac_valid <= '0;
-      if (tx_words[channel].size() != 0 && tx_room(channel)) begin
+      if (tx_can_write(channel)) begin
         tx_write_word            = tx_words[channel].pop_front();
         edit_mac_valid[channel] <= 1'b1;
         edit_mac_word           <= tx_write_word;
         tx_note_written(channel, tx_write_word);
+        tx_last_write_cycle[channel] = cycle;
         if (loss_active) begin
           tx_expect[tx_word_ids[channel][0]].optional = 1'b1;
         end
@@ -1186,6 +1207,7 @@ module tb_mac;
     rx_ready_percent     = 100;
     rx_sfd_pending       = -1;
     tx_write_percent     = 80;
+    tx_pace_cycles       = 0;
     tx_start_threshold   = 4;
     tx_reserve           = 0;
     sweep_cycles         = 20;
@@ -1370,6 +1392,35 @@ module tb_mac;
     reg_write(ADDR_CONTROL, 32'h3);
     tx_write_percent = 80;
     $display("case tx_threshold: done");
+
+    // -------------------------------------------------------------------------
+    // Threshold floor
+    // -------------------------------------------------------------------------
+    // Port MAC section 4: TX_THRESHOLD 0 to 3 acts as 4. The first four words
+    // of every frame arrive 40 core cycles apart, long enough for each to
+    // cross, so a frame that starts on fewer words is seen starting.
+    tx_pace_cycles   = 40;
+    tx_write_percent = 100;
+    tx_start_threshold = 4;
+    for (int value = 0; value < 4; value++) begin
+      good_before = tx_good;
+      reg_write(ADDR_CONTROL, 32'h1);
+      reg_write(ADDR_TX_THRESHOLD, value);
+      reg_write(ADDR_CONTROL, 32'h3);
+      tx_queue(0, 1000, 1'b0);
+      tx_queue(1, 1000, 1'b0);
+      tx_random(16, 2000);
+      wait_tx_drained(200_000);
+      if (tx_good != good_before + 18) begin
+        fail($sformatf("TX_THRESHOLD %0d: %0d of 18 paced frames sent good", value, tx_good - good_before));
+      end
+    end
+    tx_pace_cycles = 0;
+    reg_write(ADDR_CONTROL, 32'h1);
+    reg_write(ADDR_TX_THRESHOLD, 32'd4);
+    reg_write(ADDR_CONTROL, 32'h3);
+    tx_write_percent = 80;
+    $display("case tx_threshold_floor: done");
 
     // -------------------------------------------------------------------------
     // Threshold saturation
