@@ -149,6 +149,7 @@ module arn_mac_tx
   logic [FRAME_W-1:0]      pm_complete_diff;
   logic                    express_complete;
   logic                    pm_complete;
+  logic                    resume_ready;
   logic [CW:0]             pm_level;
 
   function automatic logic [FRAME_W-1:0] gray_to_bin(logic [FRAME_W-1:0] gray);
@@ -230,6 +231,11 @@ module arn_mac_tx
                              queue_last_present || queue_head_word.last);
   assign pm_stray         = joint_active_q[1] && queue_head_valid && !queue_head_word.start &&
                             !pm_open_q;
+
+  // A cut may leave less than a minimum fragment in hand and hold may end at
+  // once, so a resume waits for four words as well.
+  assign resume_ready     = (pm_level >= (CW + 1)'(START_WORDS)) || pm_complete ||
+                            queue_last_present || queue_head_word.last;
 
   assign fifo_rd_ready[0] = pop_start || pop_next || express_stray;
   assign fifo_rd_ready[1] = pm_fifo_ready;
@@ -349,7 +355,7 @@ module arn_mac_tx
   assign respond_go = cfg_tx_enable && verify_tx_respond_pending && !pm_open_q;
   assign verify_go  = cfg_tx_enable && verify_tx_verify_pending && !pm_open_q;
   assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && joint_active_q[1] &&
-                      queue_head_valid;
+                      queue_head_valid && resume_ready;
   assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && eligible[1];
 
   // slice decision

@@ -1043,9 +1043,10 @@ module tb_mac_tx;
     // -------------------------------------------------------------------------
     // Cut with a starved preemptable FIFO
     // -------------------------------------------------------------------------
-    // A frame starts at one word, and its words then arrive one every four
-    // core cycles, the slowest delivery that section 3.1 allows, so the queue
-    // runs nearly empty. With hold raised as the frame starts, the cut must
+    // With TX_THRESHOLD 1 a frame starts at four words, the fewest that
+    // section 4 allows, and its words then arrive one every four core cycles,
+    // the slowest delivery that section 3.1 allows, so the queue runs nearly
+    // empty. With hold raised as the frame starts, the cut must
     // fall at the first permitted point for every minimum fragment. At one
     // word every eight core cycles, below that delivery, the cut may come
     // late, but it must come and keep the rule.
@@ -1082,6 +1083,54 @@ module tb_mac_tx;
                slow ? 8 : 4, late[0], late[1], late[2], late[3]);
     end
     pmac_period = 1;
+
+    // -------------------------------------------------------------------------
+    // Resume with few words in hand
+    // -------------------------------------------------------------------------
+    // Only five words of a 1,000-byte frame are written. Hold from its start
+    // cuts it after byte 63, which leaves three words in hand, and hold is
+    // released at once. Section 3.5.3: the fragment must not resume before a
+    // fourth word is written, which is held back for 200 core cycles.
+    begin
+      tx_word_t held [$];
+      int       aborted_before;
+      int       guard;
+      preempt_without_verify(0);
+      wait_drained();
+      prior          = fragments;
+      aborted_before = aborted;
+      queue_frame(1, 1000);
+      held.delete();
+      while (tx_words[1].size() > 5) begin
+        held.push_front(tx_words[1].pop_back());
+      end
+      wait_kind_start(KIND_START);
+      set_hold(1'b1);
+      guard = 0;
+      while (cuts.size() == 0) begin
+        @(posedge xgmii_clk);
+        guard++;
+        if (guard > 2_000) fail("held frame of five words was never cut");
+      end
+      set_hold(1'b0);
+      if (cuts[0] != 64) begin
+        fail($sformatf("held frame cut after byte %0d, expected 63", cuts[0] - 1));
+      end
+      for (int i = 0; i < 200; i++) begin
+        @(posedge core_clk);
+        if (fragments != prior) begin
+          fail($sformatf("fragment resumed %0d core cycles after the release with three words in hand", i));
+        end
+      end
+      tx_words[1] = {tx_words[1], held};
+      wait_drained();
+      if (fragments != prior + 1 || aborted != aborted_before) begin
+        fail($sformatf("after the late word: %0d continuations, %0d aborted, expected 1 and 0",
+                       fragments - prior, aborted - aborted_before));
+      end
+      $display("case resume_starved: no resume on three words in hand, frame whole after the fourth");
+    end
+
     reg_write(ADDR_CONTROL, 32'h1);
     reg_write(ADDR_THRESHOLD, 32'h4);
     reg_write(ADDR_CONTROL, 32'h3);
