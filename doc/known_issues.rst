@@ -504,10 +504,6 @@ not fixed.
   the cycle after such a start admits no other one in every build, and a
   frame held at the pins by a closed gate keeps its port busy. The unit
   case ``overload`` runs on the eight-port build with a scaled line.
-* The reader's service bound (Arnhem-TSN Buffer Manager, section 5.1) is
-  derived for ``TX_THRESHOLD`` of 4 or more. The MAC accepts 1 to 3, with
-  which a frame at the pins has fewer words in hand than the derivation
-  assumes, and no test runs them under load.
 * At ten busy ports the bound leaves 0.038 of the reader cycles, one in 26,
   for bank conflicts. A run of writes into the bank of the only nearly
   empty frame at the pins is not bounded, so at ten busy ports, which only

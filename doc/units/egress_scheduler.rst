@@ -512,7 +512,8 @@ edge after the write. An express frame of two or three words waits for its
 complete-frame count, which moves one core cycle after the last word is
 written and crosses in three stages. A preemptable frame of two or three
 words is eligible once its last word has crossed in two stages and has been
-moved into the MAC merge queue, one XGMII cycle later.
+moved into the MAC merge queue, one XGMII cycle later. The same three ways
+hold at every ``TX_THRESHOLD`` below 4, which acts as 4 (Port MAC, section 4).
 
 Without arbitration, word ``i`` of a frame (from 0) is written into the
 transmit FIFO ``9 + 2i`` core cycles after the request edge, and the last

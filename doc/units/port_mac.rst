@@ -355,9 +355,12 @@ FIFO (20 entries) when it is written.
 ------------
 
 A frame is started when its start word is at the head of its FIFO and either
-the FIFO holds at least ``TX_THRESHOLD`` words or the frame's last word is in
-the FIFO. The express channel is chosen first. Channels are chosen only
-between frames.
+the FIFO holds at least the start threshold, which is ``TX_THRESHOLD``
+within the limits of section 4, or the frame's last word is in the FIFO. A
+frame therefore starts with fewer than four words only when it is whole in
+the FIFO. On the preemptable channel the words in the MAC merge queue
+(section 1) count with those in the FIFO. The express channel is chosen
+first. Channels are chosen only between frames.
 
 The MAC sends the start character, six preamble bytes and the SFD, the frame
 data, an FCS computed over the data, and a terminate. A frame starts in lane 0
@@ -492,9 +495,10 @@ that applies.
    while ``TX_ENABLE`` is set.
 #. A verify mPacket, when one is pending and no preemptable frame is open,
    while ``TX_ENABLE`` is set.
-#. The next fragment of the suspended preemptable frame, while hold is low.
-   It is sent even while ``TX_ENABLE`` is clear, because it belongs to a
-   frame in progress.
+#. The next fragment of the suspended preemptable frame, while hold is low
+   and either four of its words are in the queue and the FIFO or its last
+   word is. It is sent even while ``TX_ENABLE`` is clear, because it belongs
+   to a frame in progress.
 #. A new preemptable frame that is eligible, while ``TX_ENABLE`` is set and
    hold is low.
 
@@ -546,8 +550,9 @@ three XGMII cycles after its write. The frame starts no earlier than two
 XGMII cycles after word 0 is written, and the decision for ``n`` is taken
 ``n / 8`` XGMII cycles after the start. At the first decision that
 ``n - s`` permits, the queue therefore holds at least the words given in the
-following table after the current one, for a frame started at one word
-(``TX_THRESHOLD`` 0 or 1), which is the worst case.
+following table after the current one. The figures count every word after
+the first by the delivery condition alone and leave out the four words that
+a start holds (section 3.2), so they are lower bounds.
 
 ============== ========== ================= ================ =============
 ADD_FRAG_SIZE  First n    Words after       Bytes known      Needed
@@ -561,12 +566,15 @@ ADD_FRAG_SIZE  First n    Words after       Bytes known      Needed
 After that decision the core gains at least 1.88 words on the line every
 25.6 ns, so the margin only grows until the last word enters the queue. A
 suspended frame gains at least 7 words during the shortest express mPacket
-and its gap, so a resumed fragment starts with a full queue. A core that
-delivers more slowly than section 3.1 allows can make a cut late, never
-early. ``make unit-mac_tx`` (case cut_starved) checks the cut at the first
-permitted point with one word every four core cycles and a start at one
-word, for every ``ADD_FRAG_SIZE``, and checks with one word every eight core
-cycles that a late cut still keeps the rule.
+and its gap, so a fragment resumed after it starts with a full queue. A cut
+can leave as few as ``M - 1`` bytes in hand, and a suspension by hold alone
+can be much shorter, so the next fragment also waits for four words or the
+last one (section 3.5.3). A core that delivers more slowly than section
+3.1 allows can make a cut late, never early. ``make unit-mac_tx`` (case
+cut_starved) checks the cut at the first permitted point with one word every
+four core cycles and a start at four words (``TX_THRESHOLD`` 1), for every
+``ADD_FRAG_SIZE``, and checks with one word every eight core cycles that a
+late cut still keeps the rule.
 
 As an example, take ``L`` = 1,000 and ``ADD_FRAG_SIZE`` 0, so ``M`` = 60. The
 last permitted cut is ``n`` = 936, because 1,000 - 936 = 64 is at least 60
@@ -584,7 +592,7 @@ hold is low (section 3.5.3). A resumed fragment may be cut again by the same
 rule, with ``s`` its own first byte.
 
 An express request reaches the merge sublayer when the express frame becomes
-eligible (section 3.2). For a frame of fewer than ``TX_THRESHOLD`` words,
+eligible (section 3.2). For a frame of fewer words than the start threshold,
 such as a 64-byte frame, that is when its complete-frame count has crossed.
 The count moves one core cycle after the core writes the frame's last word
 and passes three synchronizer stages, so the frame is eligible from the
@@ -871,7 +879,8 @@ Offset Name              Access Reset      Description
 ====== ================= ====== ========== ==============================================================
 0x00   CONTROL           RW     0x00000003 Bit 0 RX_ENABLE, bit 1 TX_ENABLE.
 0x04   MAX_FRAME         RW     0x00002400 Bits 13:0, longest good frame in bytes, FCS included (9,216).
-0x08   TX_THRESHOLD      RW     0x00000004 Bits 4:0, words in the FIFO that start a frame. 0 acts as 1.
+0x08   TX_THRESHOLD      RW     0x00000004 Bits 4:0, words in the FIFO that start a frame. 0 to 3 act as
+                                           4, and values above 12 as 12 (section 3.2).
 0x0C   STATUS            RO     0x00000000 Bit 0 a receive FIFO in the joint reset, bit 1 express transmit
                                            FIFO in the joint reset, bit 2 preemptable transmit FIFO in
                                            the joint reset.
@@ -897,12 +906,16 @@ Offset Name              Access Reset      Description
                                            Wraps.
 ====== ================= ====== ========== ==============================================================
 
-``MAX_FRAME`` must lie between 64 and 9,216. A ``TX_THRESHOLD`` above 12
-acts as 12. The reader may leave three words of a 16-word transmit FIFO free
-(Buffer Manager, section 5), so the head of a frame longer than the FIFO is
-only sure to reach 13 words, and the saturation level keeps one word below
-that. A clear ``RX_ENABLE`` refuses new
-frames at their SFD and lets a frame in progress finish. A clear
+``MAX_FRAME`` must lie between 64 and 9,216. The limits of ``TX_THRESHOLD``
+come from the reader (Buffer Manager, section 5). It ranks a frame's next
+words as a start until four have been issued, and the crossing of the write
+pointer alone takes most of the time that one to three words give the line,
+so its service bound (Buffer Manager, section 5.1) needs four words in hand
+at the start. It may also leave three words of a 16-word transmit FIFO free,
+so the head of a frame longer than the FIFO is only sure to reach 13 words,
+and the upper limit keeps one word below that. The register reads back the
+value written. A clear ``RX_ENABLE`` refuses new frames at their SFD and lets
+a frame in progress finish. A clear
 ``TX_ENABLE`` starts no new frame, lets a frame in progress finish, and leaves
 queued frames in their FIFOs.
 
@@ -1024,7 +1037,10 @@ counted against the overflow pulses, and cut frames must end with
 ``RX_OVERFLOW``. On transmit it checks preamble, SFD, data, FCS, start lanes
 and gaps, the average gap of 12 bytes under full load, the start threshold
 (also at 14, 15, 16, 17 and 31 with the writer leaving three words of each
-FIFO free, for single frames of 1,000 bytes and for mixed sizes at full load)
+FIFO free, for single frames of 1,000 bytes and for mixed sizes at full load,
+and at 0 to 3 with the first four words of every frame written 40 core cycles
+apart, where no frame may start on fewer than four written words unless its
+last word was written)
 and the transmit timestamps, each matched to the start word that it left the
 FIFO with. A stamp for a frame whose start word never left a FIFO fails the
 test, and so does any change of a stamp toggle other than for such a start
@@ -1070,6 +1086,10 @@ Case                        Stimulus and check
 ``cut_boundary``            Hold from the start of a frame of ``2M + 4`` bytes cuts it once
                             after byte ``M + 3``, the last permitted point, and a frame of
                             ``2M + 3`` bytes is sent whole, for ``ADD_FRAG_SIZE`` 0 and 1.
+``resume_starved``          Five words of a 1,000-byte frame written, hold from its start
+                            cuts it after byte 63 and is released at once: no continuation
+                            on the three words in hand for 200 core cycles, and the frame
+                            whole once its sixth word is written.
 ``hold_release``            Under hold, express frames pass and no preemptable frame starts,
                             and all start after the release.
 ``mixed``                   Four rounds of 40 preemptable frames of 60 to 9,212 bytes with
