@@ -817,6 +817,7 @@ module tb_mac_tx;
   initial begin
     logic [31:0] value;
     int          prior;
+    int          prior_aborted;
     longint      time_ps;
 
     void'($urandom(SEED));
@@ -1260,11 +1261,14 @@ module tb_mac_tx;
     wait_core(2000);
     wait_drained();
     expect_lost = 1'b0;
+    // an aborted SMD-S mPacket is sent again whole, so aborts are counted
+    prior_aborted = aborted;
     for (int i = 0; i < 10; i++) begin
       queue_frame($urandom_range(1), $urandom_range(1500, 60));
     end
     wait_drained();
     if (frames_pmac == prior) fail("no preemptable frame after the port reset");
+    if (aborted != prior_aborted) fail("mPacket aborted after the port reset");
     $display("case port_reset_suspended: frame abandoned, %0d preemptable frames after, frame count from 0",
              frames_pmac - prior);
 
@@ -1297,10 +1301,12 @@ module tb_mac_tx;
       wait_core(3000);
       wait_drained();
       expect_lost = 1'b0;
+      prior_aborted = aborted;
       for (int i = 0; i < 10; i++) begin
         queue_frame($urandom_range(1), $urandom_range(1500, 60));
       end
       wait_drained();
+      if (aborted != prior_aborted) fail("mPacket aborted after the reset");
       $display("case %s_reset_on_line: fragment cut, frame abandoned, later frames intact",
                (which == 0) ? "port" : "core");
     end
