@@ -1105,11 +1105,12 @@ Case                        Stimulus and check
                             those of 64 ns before, equal to the frames sent after each run,
                             and ``mac_sch_add_frag_size`` equal to the value set.
 ``port_reset_suspended``    Port reset while a frame is suspended: no continuation, the next
-                            SMD-S carries frame count 0, later frames intact.
+                            SMD-S carries frame count 0, later frames intact and none aborted.
 ``port_reset_on_line``      Port reset while a fragment is on the line: the fragment is cut,
-                            the frame abandoned, later frames intact.
+                            the frame abandoned, later frames intact and none aborted.
 ``core_reset_on_line``      Core reset while a fragment is on the line: the fragment ends with
-                            an error character, the frame is abandoned, later frames intact.
+                            an error character, the frame is abandoned, later frames intact
+                            and none aborted.
 ``core_reset_suspended``    Core reset while a frame is suspended and an express frame is on
                             the line: the express frame ends with an error character, no
                             continuation follows, status INITIAL, later frames intact and the
