@@ -385,7 +385,7 @@ not fixed.
 * Cut points fall only on multiples of 8 frame bytes, so an express frame
   can wait up to 7 byte times longer than with byte-granular cuts.
 * The cut rule is exact while the core delivers at least one word every
-  four core cycles. At one word every eight, cuts came 24 to 256 bytes
+  four core cycles. At one word every eight, cuts came up to 64 bytes
   late, never early (``make unit-mac_tx``, case ``cut_starved``).
 * Verify and respond mPackets wait while a preemptable frame is suspended,
   so a long hold delays the answer to the partner's verify.
