@@ -588,6 +588,16 @@ flood_limit_low     As flood_preempt with ``FRAME_PORT_LIMIT`` written 1, which 
                     must read back 1, so frames start on one idle port at a      port.
                     time. The checks of flood_preempt, and every port has sent
                     at least four flood copies when the drain ends.
+flood_threshold_low Default build with 26 frames a port and ``TX_THRESHOLD`` 0   Thresholds below the reset value of 4 under
+                    to 3, large build with 18 frames a port and 2 to 3. Every    overload, 0 acting as 1. Preemption on every
+                    port writes its ``TX_THRESHOLD`` with ``TX_ENABLE`` clear    port.
+                    (``CONTROL`` 0x1, the value, ``CONTROL`` 0x3) and must read
+                    it back. One port takes the lowest value, and on the default
+                    build another port takes 1. Then the set-up and flood of
+                    flood_preempt with its checks. No underrun may occur at any
+                    legal threshold (Port MAC sections 3.2 and 4, Buffer Manager
+                    section 5.1), so ``a_no_underrun`` must not fire and
+                    ``TX_UNDERRUNS`` must stay 0.
 residence_loaded    Default and large builds. One egress port E preempts classes Last byte of each express frame in its own
                     0 to 3 with verification answered by the partner, and        eighth of the core clock period, class 7 in
                     carries a 9,216-byte class 0 frame from port X in each of    trial ``t`` and class 5 in trial ``t + 4``,
@@ -747,6 +757,9 @@ in use, no transmit underrun        flood_preempt_off (large build)  sections 3.
 Every FRAME_PORT_LIMIT value legal, flood_limit_max,                 Buffer Manager sections 5.1 and 8. A write
 no transmit underrun                flood_limit_low,                 of 15 reads back 10, and at a limit of 1
                                     flood_short_default              every port sends.
+Every legal TX_THRESHOLD under      flood_threshold_low (default     Port MAC sections 3.2 and 4, Buffer
+overload, no transmit underrun      and large builds)                Manager section 5.1. Thresholds of 0 to 3,
+                                                                     with 0 and 1 on every default run.
 Frame starts at the sizes that      flood_short (large build),       Frames of 97 to 160 bytes with preemption
 drain fastest, no transmit underrun flood_short_default              on every port.
 Room of reserved copies under       reserved_flood, mask_write_load  Queue Manager section 2. No class 7 copy
