@@ -10,6 +10,7 @@ package arn_tb_fifo_tests_pkg;
   import arn_tb_env_pkg::*;
   import arn_tb_tests_pkg::*;
   import arn_tb_overload_tests_pkg::arn_copy_ledger;
+  import arn_tb_overload_tests_pkg::arn_test_residence_burst;
   import arn_tb_overload_tests_pkg::frame_id;
 
   // ---------------------------------------------------------------------------
@@ -20,6 +21,7 @@ package arn_tb_fifo_tests_pkg;
   localparam int          FRAME_FIFO_DEPTH   = 2 * NUM_PORTS + 1 + 4;
   localparam int          ROOM_ENTRIES       = 4;
   localparam logic [47:0] BROADCAST          = 48'hFFFF_FFFF_FFFF;
+  localparam int          LONG_BYTES         = 9212;
 
   // ---------------------------------------------------------------------------
   // Copy ledger with queue order
@@ -384,95 +386,16 @@ package arn_tb_fifo_tests_pkg;
   // completes a 64-byte unicast to the egress port. The class 1 copies are
   // express copies everywhere. The unicast is class 7 (reserved) or class 4
   // (express).
-  class arn_test_residence_reserved_burst extends arn_test_residence;
-    localparam int     TRIALS        = 8;
-    localparam int     LONG_BYTES    = 9212;
-    localparam int     BURST_CLASS   = 1;
-    localparam longint WINDOW_PS     = 40_000;
-    localparam longint BURST_LEAD_PS = 5_500_000;
-    localparam longint LAST_BYTE_PS  = 8 * XGMII_PERIOD_PS;
+  class arn_test_residence_reserved_burst extends arn_test_residence_burst;
+    int unicast_class;
 
-    string label;
-    int    unicast_class;
-    int    egress;
-
-    function new(arn_tb_env test_env, string test_label, int tclass);
-      super.new(test_env, 1);
-      arn_tb_env::watchdog_cycles = 600_000 + 3 * NUM_CELLS;
-      label         = test_label;
-      unicast_class = tclass;
+    function new(arn_tb_env test_env, int tclass);
+      super.new(test_env);
+      long_bytes       = LONG_BYTES;
+      burst_class_low  = 1;
+      burst_class_high = 1;
+      unicast_class    = tclass;
     endfunction
-
-    function void queue_at(arn_frame item, int port, longint ready_ps);
-      item.ingress_port = port;
-      item.start_lane   = 0;
-      item.ready_ps     = ready_ps;
-      env.send(item);
-    endfunction
-
-    task burst_trial(int trial, longint phase_ps, output real residence_ns);
-      int       long_port;
-      int       unicast_port;
-      int       reassembled;
-      longint   target_ps;
-      arn_frame long_frame;
-      arn_frame unicast;
-      arn_frame broadcasts[$];
-
-      residence_ns = -1.0;
-      long_port    = (egress + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
-      do begin
-        unicast_port = $urandom_range(0, NUM_PORTS - 1);
-      end while (unicast_port == egress || unicast_port == long_port);
-      env.set_clock_phase(unicast_port, egress, phase_ps);
-      reassembled = env.monitors[egress].reassembled;
-
-      // Long preemptable frame on the egress line
-      long_frame = build_frame(station(egress, 0), station(long_port, 0), LONG_BYTES);
-      queue_at(long_frame, long_port, $time);
-      while (env.monitors[egress].busy_bytes() <= 16) env.wait_cycles(1);
-      env.wait_cycles($urandom_range(0, int'(BURST_LEAD_PS)) / 2222);
-
-      // Broadcasts end one to five words before the unicast
-      target_ps = $time + 100_000;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        arn_frame item;
-        if (p == unicast_port) continue;
-        item = build_frame(BROADCAST, station(p, 0), 64, 1, BURST_CLASS);
-        queue_at(item, p, target_ps - LAST_BYTE_PS -
-                 longint'($urandom_range(int'(XGMII_PERIOD_PS),
-                                         int'(WINDOW_PS - XGMII_PERIOD_PS))));
-        broadcasts.push_back(item);
-      end
-      unicast = build_frame(station(egress, 0), station(unicast_port, 0), 64, 1, unicast_class);
-      scoreboard.watch_frame = unicast;
-      scoreboard.watch_copy  = null;
-      queue_at(unicast, unicast_port, target_ps - LAST_BYTE_PS);
-
-      while (!unicast.sent) env.wait_cycles(1);
-      check(env.monitors[egress].busy_bytes() > 0, $sformatf(
-            "trial %0d: the long frame left port %0d before the unicast arrived", trial, egress));
-      foreach (broadcasts[i]) begin
-        longint lead_ps;
-        lead_ps = unicast.last_byte_ps - broadcasts[i].last_byte_ps;
-        check(broadcasts[i].sent && lead_ps >= 0 && lead_ps <= WINDOW_PS, $sformatf(
-              "trial %0d: broadcast from port %0d ended %0d ps before the unicast, outside 0 to %0d ps",
-              trial, broadcasts[i].ingress_port, lead_ps, WINDOW_PS));
-      end
-      env.drain();
-
-      check(env.monitors[egress].reassembled > reassembled, $sformatf(
-            "trial %0d: the long frame was not preempted on port %0d", trial, egress));
-      if (scoreboard.watch_copy == null) begin
-        env.error($sformatf("trial %0d: unicast not seen at port %0d", trial, egress));
-        return;
-      end
-      residence_ns = real'(scoreboard.watch_copy.seen_ps - unicast.last_byte_ps) / 1000.0;
-      $display("FIGURE %s trial %0d, class %0d from port %0d to port %0d behind port %0d and %0d class %0d broadcasts, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, make top-large.%s)",
-               label, trial, unicast_class, unicast_port, egress, long_port, broadcasts.size(),
-               BURST_CLASS, phase_ps, residence_ns, residence_ns / CORE_PERIOD_NS,
-               residence_ns / BYTE_TIME_NS, LIMIT_NS, label);
-    endtask
 
     virtual task run();
       verify_status_e status;
@@ -495,12 +418,13 @@ package arn_tb_fifo_tests_pkg;
         real    residence_ns;
         longint slice_ps;
         slice_ps = XGMII_PERIOD_PS / TRIALS;
-        burst_trial(trial, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1), residence_ns);
+        burst_trial(trial, unicast_class, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1),
+                    residence_ns);
         if (residence_ns > worst_ns) worst_ns = residence_ns;
         env.wait_cycles($urandom_range(10, 50));
       end
-      $display("FIGURE %s worst of %0d trials: %.1f ns (class %0d), limit %.1f ns (make top-large.%s)",
-               label, TRIALS, worst_ns, unicast_class, LIMIT_NS, label);
+      $display("FIGURE %s worst of %0d trials: %.1f ns (class %0d), limit %.1f ns (%s)",
+               env.name, TRIALS, worst_ns, unicast_class, LIMIT_NS, make_target());
       check(worst_ns > 0.0, "no residence was measured");
       check(worst_ns <= LIMIT_NS,
             $sformatf("residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
@@ -518,10 +442,10 @@ package arn_tb_fifo_tests_pkg;
     arn_test_mask_write_load          mask_write_load;
     arn_test_residence_reserved_burst residence;
     case (name)
-      "reserved_flood":           begin reserved_flood = new(env);   return reserved_flood;  end
-      "mask_write_load":          begin mask_write_load = new(env);  return mask_write_load; end
-      "residence_reserved_burst": begin residence = new(env, name, 7); return residence;     end
-      "residence_express_burst":  begin residence = new(env, name, 4); return residence;     end
+      "reserved_flood":           begin reserved_flood = new(env);  return reserved_flood;  end
+      "mask_write_load":          begin mask_write_load = new(env); return mask_write_load; end
+      "residence_reserved_burst": begin residence = new(env, 7);    return residence;       end
+      "residence_express_burst":  begin residence = new(env, 4);    return residence;       end
       default:                    return null;
     endcase
   endfunction

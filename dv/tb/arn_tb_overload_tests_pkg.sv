@@ -30,19 +30,42 @@ package arn_tb_overload_tests_pkg;
   // the partner. While a 9,216-byte class 0 frame is on its line, every port
   // but one completes a 64-byte broadcast of class 0 to 3 in the 40 ns before
   // the remaining port completes a 64-byte express frame to the egress port.
+  // Tests that extend it change the long frame, the broadcast classes and
+  // VLAN, and the ports that send the broadcasts.
   class arn_test_residence_burst extends arn_test_residence;
-    localparam int     TRIALS       = 8;
-    localparam longint WINDOW_PS    = 40_000;
+    localparam int     TRIALS        = 8;
+    localparam longint WINDOW_PS     = 40_000;
     localparam longint BURST_LEAD_PS = 5_500_000;
 
     // A 64-byte frame started in lane 0 has its last byte eight words later
     localparam longint LAST_BYTE_PS = 8 * XGMII_PERIOD_PS;
 
-    int                egress;
+    int                 egress;
+    int                 long_bytes;
+    int                 burst_class_low;
+    int                 burst_class_high;
+    int                 burst_vid;
+    bit [NUM_PORTS-1:0] burst_ports;
 
     function new(arn_tb_env test_env);
       super.new(test_env, 1);
       arn_tb_env::watchdog_cycles = 600_000 + 3 * NUM_CELLS;
+      long_bytes       = MAX_FRAME;
+      burst_class_low  = 0;
+      burst_class_high = 3;
+      burst_vid        = 1;
+      burst_ports      = '1;
+    endfunction
+
+    function string make_target();
+      string build;
+      build = NUM_PORTS == 12 ? "large" : NUM_PORTS == 4 ? "small" : "default";
+      return $sformatf("make top-%s.%s", build, env.name);
+    endfunction
+
+    function string burst_classes();
+      if (burst_class_low == burst_class_high) return $sformatf("class %0d", burst_class_low);
+      return $sformatf("class %0d to %0d", burst_class_low, burst_class_high);
     endfunction
 
     function void queue_at(arn_frame item, int port, longint ready_ps);
@@ -50,6 +73,11 @@ package arn_tb_overload_tests_pkg;
       item.start_lane   = 0;
       item.ready_ps     = ready_ps;
       env.send(item);
+    endfunction
+
+    // Cycles from the start of the long frame on the egress line to the burst
+    virtual function int burst_lead_cycles(int trial);
+      return $urandom_range(0, int'(BURST_LEAD_PS)) / 2222;
     endfunction
 
     task burst_trial(int trial, int express_class, longint phase_ps, output real residence_ns);
@@ -70,17 +98,20 @@ package arn_tb_overload_tests_pkg;
       reassembled = env.monitors[egress].reassembled;
 
       // Long preemptable frame on the egress line
-      bulk = build_frame(station(egress, 0), station(bulk_port, 0), MAX_FRAME);
+      bulk = build_frame(station(egress, 0), station(bulk_port, 0), long_bytes);
       queue_at(bulk, bulk_port, $time);
       while (env.monitors[egress].busy_bytes() <= 16) env.wait_cycles(1);
-      env.wait_cycles($urandom_range(0, int'(BURST_LEAD_PS)) / 2222);
+      env.wait_cycles(burst_lead_cycles(trial));
 
       // Broadcasts end one to five words before the express frame
       target_ps = $time + 100_000;
       for (int p = 0; p < NUM_PORTS; p++) begin
         arn_frame item;
-        if (p == express_port) continue;
-        item = build_frame(48'hFFFF_FFFF_FFFF, station(p, 0), 64, 1, $urandom_range(0, 3));
+        int       tclass;
+        if (p == express_port || !burst_ports[p]) continue;
+        tclass = burst_class_low == burst_class_high ? burst_class_low :
+                 $urandom_range(burst_class_low, burst_class_high);
+        item = build_frame(48'hFFFF_FFFF_FFFF, station(p, 0), 64, burst_vid, tclass);
         queue_at(item, p, target_ps - LAST_BYTE_PS -
                  longint'($urandom_range(int'(XGMII_PERIOD_PS), int'(WINDOW_PS - XGMII_PERIOD_PS))));
         broadcasts.push_back(item);
@@ -110,9 +141,10 @@ package arn_tb_overload_tests_pkg;
         return;
       end
       residence_ns = real'(scoreboard.watch_copy.seen_ps - express.last_byte_ps) / 1000.0;
-      $display("FIGURE residence_burst trial %0d, class %0d from port %0d to port %0d behind port %0d and %0d broadcasts, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, make top-large.residence_burst)",
-               trial, express_class, express_port, egress, bulk_port, broadcasts.size(), phase_ps,
-               residence_ns, residence_ns / CORE_PERIOD_NS, residence_ns / BYTE_TIME_NS, LIMIT_NS);
+      $display("FIGURE %s trial %0d, class %0d from port %0d to port %0d behind port %0d and %0d %s broadcasts, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, %s)",
+               env.name, trial, express_class, express_port, egress, bulk_port, broadcasts.size(),
+               burst_classes(), phase_ps, residence_ns, residence_ns / CORE_PERIOD_NS,
+               residence_ns / BYTE_TIME_NS, LIMIT_NS, make_target());
     endtask
 
     virtual task run();
