@@ -644,42 +644,62 @@ of each port.
 The tests of the frame FIFOs under floods run on the large build. They are
 listed in the following table.
 
-======================== ============================================================ ===============================================
-Test                     Checks                                                       Cover points
-======================== ============================================================ ===============================================
-reserved_flood           Twelve ports, PMAC_MASK 0x02 on ports 1 to 11. Port 0 sends  Express FIFO at its room threshold with
-                         200 64-byte class 0 broadcasts back to back, which are       reserved copies arriving every few cycles.
-                         express copies at ports 1 to 11, while ports 1 to 11 each
-                         send 200 64-byte class 7 unicast back to back to another of
-                         them, one stream per egress port. Every class 7 copy is
-                         delivered and ``QUEUE_DROP`` of class 7 stays at 0 on every
-                         port. The broadcast copies missing equal the class 0
-                         refusals plus the copies of frames lost at the ingress of
-                         port 0. Copies from one port to one queue leave in the order
-                         in which they were sent, and the transmit counters match the
-                         model.
-mask_write_load          The traffic of reserved_flood with PMAC_MASK 0, except that  Writes of both masks with the bulk FIFO at its
-                         ports 0 and 1 both send broadcasts, in classes 0 and 2 in    room threshold and reserved copies arriving in
-                         turn, and ports 2 to 11 send the class 7 streams. The        the cycles after each write.
-                         broadcasts are bulk copies at every port. While they run,
-                         every 200 to 500 ns, PMAC_MASK of a random port of 1 to 11
-                         is written with 0 or a value with bits 0 and 2 set, or
-                         PRIORITY_MASK with bit 7 set and bits 0 and 2 clear, so each
-                         write moves a class without traffic. ``FIFO_LEVEL`` read
-                         before each write shows the bulk FIFO within four entries of
-                         full in at least half of the reads, over at least 30 writes.
-                         Then the checks of reserved_flood.
-residence_reserved_burst Twelve ports, PMAC_MASK 0x01 on every port, preemption       Eight trials, each in its own eighth of the
-                         verified on one egress port. While a 9,212-byte class 0      egress clock period and at a random point in
-                         frame is on that line, every port but one completes a        the first 5.5 us of the long frame. A reserved
-                         64-byte class 1 broadcast in the 40 ns before the last port  copy behind about 120 express copies.
-                         completes a 64-byte class 7 unicast to the egress port. The
-                         worst residence of the unicast over eight trials is within
-                         the limit of section 4, with the other checks of
-                         residence_burst.
-residence_express_burst  As residence_reserved_burst with the unicast in class 4,     An express copy behind express broadcasts.
-                         an express copy at the egress port, against the same limit.
-======================== ============================================================ ===============================================
+========================= ============================================================ ===============================================
+Test                      Checks                                                       Cover points
+========================= ============================================================ ===============================================
+reserved_flood            Twelve ports, PMAC_MASK 0x02 on ports 1 to 11. Port 0 sends  Express FIFO at its room threshold with
+                          200 64-byte class 0 broadcasts back to back, which are       reserved copies arriving every few cycles.
+                          express copies at ports 1 to 11, while ports 1 to 11 each
+                          send 200 64-byte class 7 unicast back to back to another of
+                          them, one stream per egress port. Every class 7 copy is
+                          delivered and ``QUEUE_DROP`` of class 7 stays at 0 on every
+                          port. The broadcast copies missing equal the class 0
+                          refusals plus the copies of frames lost at the ingress of
+                          port 0. Copies from one port to one queue leave in the order
+                          in which they were sent, and the transmit counters match the
+                          model.
+mask_write_load           The traffic of reserved_flood with PMAC_MASK 0, except that  Writes of both masks with the bulk FIFO at its
+                          ports 0 and 1 both send broadcasts, in classes 0 and 2 in    room threshold and reserved copies arriving in
+                          turn, and ports 2 to 11 send the class 7 streams. The        the cycles after each write.
+                          broadcasts are bulk copies at every port. While they run,
+                          every 200 to 500 ns, PMAC_MASK of a random port of 1 to 11
+                          is written with 0 or a value with bits 0 and 2 set, or
+                          PRIORITY_MASK with bit 7 set and bits 0 and 2 clear, so each
+                          write moves a class without traffic. ``FIFO_LEVEL`` read
+                          before each write shows the bulk FIFO within four entries of
+                          full in at least half of the reads, over at least 30 writes.
+                          Then the checks of reserved_flood.
+residence_reserved_burst  Twelve ports, PMAC_MASK 0x01 on every port, preemption       Eight trials, each in its own eighth of the
+                          verified on one egress port. While a 9,212-byte class 0      egress clock period and at a random point in
+                          frame is on that line, every port but one completes a        the first 5.5 us of the long frame. A reserved
+                          64-byte class 1 broadcast in the 40 ns before the last port  copy behind about 120 express copies.
+                          completes a 64-byte class 7 unicast to the egress port. The
+                          worst residence of the unicast over eight trials is within
+                          the limit of section 4, with the other checks of
+                          residence_burst.
+residence_express_burst   As residence_reserved_burst with the unicast in class 4,     An express copy behind express broadcasts.
+                          an express copy at the egress port, against the same limit.
+residence_express_others  Twelve ports (large build) and eight ports (default build).  Eight trials, classes 4 and 5 in turn, each in
+                          VLAN 77 has every port but the egress port as a tagged       its own eighth of the egress clock period and
+                          member, PMAC_MASK is 0x01 on every port and PRIORITY_MASK    of the first 5.5 us of the long frame. An
+                          0xC0, and preemption is verified on the egress port. While   express copy behind 100 express copies to other
+                          a 9,212-byte class 0 frame from another port is on that      ports (36 at eight ports).
+                          line, every port but the egress port and one other
+                          completes a 64-byte broadcast of class 1 to 3 in VLAN 77 in
+                          the 40 ns before that port completes a 64-byte unicast of
+                          class 4 or 5 in VLAN 1 to the egress port. No broadcast
+                          copy goes to the egress port. The worst residence of each
+                          class over eight trials is within the limit of section 4.
+                          ``FIFO_PEAK`` shows the burst in the express FIFO and the
+                          reserved FIFO empty. The other checks are those of
+                          residence_burst.
+residence_reserved_others As residence_express_others with broadcasts of class 6 or    A copy of a class in PRIORITY_MASK behind 100
+                          7, and with PRIORITY_MASK 0xD0 for a class 4 unicast and     reserved copies to other ports (36 at eight
+                          0xE0 for class 5, so that the unicast's class is set as      ports).
+                          Arnhem-TSN Queue Manager, section 2.3 asks. ``FIFO_PEAK``
+                          shows the burst in the reserved FIFO and the express FIFO
+                          empty. Same limit.
+========================= ============================================================ ===============================================
 
 3 Requirements and review findings
 ==================================
@@ -755,6 +775,9 @@ writes
 Residence of a reserved or express  residence_reserved_burst,        The limit of section 4 with 121 express
 frame behind express broadcasts     residence_express_burst (large   copies completing in the 40 ns before it.
                                     build)
+Residence of an express frame       residence_express_others,        The limit of section 4 with ten broadcasts
+behind broadcasts to other ports,   residence_reserved_others        to other ports completing in the 40 ns
+in and outside PRIORITY_MASK        (default and large builds)       before it.
 Residence of an express frame       residence_loaded (default and    The limit of section 4 with every other
 with every other port               large builds), residence_starts  port transmitting long frames, or starting
 transmitting                        (large build)                    frames of 64 to 200 bytes.

@@ -17,11 +17,13 @@ package arn_tb_fifo_tests_pkg;
   // Registers and sizes
   // ---------------------------------------------------------------------------
   localparam logic [23:0] QM_PRIORITY_MASK   = QM_BASE + 24'h0000;
+  localparam logic [23:0] QM_FIFO_PEAK       = QM_BASE + 24'h0014;
   localparam logic [7:0]  PRIORITY_MASK_INIT = 8'hC0;
   localparam int          FRAME_FIFO_DEPTH   = 2 * NUM_PORTS + 1 + 4;
   localparam int          ROOM_ENTRIES       = 4;
   localparam logic [47:0] BROADCAST          = 48'hFFFF_FFFF_FFFF;
   localparam int          LONG_BYTES         = 9212;
+  localparam int          BURST_VLAN         = 77;
 
   // ---------------------------------------------------------------------------
   // Copy ledger with queue order
@@ -435,18 +437,154 @@ package arn_tb_fifo_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // residence_express_others, residence_reserved_others: express residence
+  // behind broadcasts to the other ports
+  // ---------------------------------------------------------------------------
+  // VLAN 77 has every port but the egress port as a tagged member and no CPU
+  // port, so the burst has no copy to the egress port, whose line carries
+  // only the 9,212-byte class 0 frame. Every port but the egress port and
+  // the unicast's port sends one broadcast in VLAN 77. The unicast is class 4
+  // in even trials and class 5 in odd ones. With reserved_classes set, the
+  // broadcasts are class 6 or 7 and PRIORITY_MASK holds the unicast's class
+  // too (0xD0 or 0xE0), otherwise they are class 1 to 3 with PRIORITY_MASK
+  // 0xC0.
+  class arn_test_residence_others extends arn_test_residence_burst;
+    bit reserved_classes;
+
+    function new(arn_tb_env test_env, bit reserved);
+      super.new(test_env);
+      reserved_classes = reserved;
+      long_bytes       = LONG_BYTES;
+      burst_vid        = BURST_VLAN;
+      burst_class_low  = reserved ? 6 : 1;
+      burst_class_high = reserved ? 7 : 3;
+    endfunction
+
+    // Trial t places its burst in the t-th slice of the first 5.5 us
+    virtual function int burst_lead_cycles(int trial);
+      longint slice_ps;
+      slice_ps = BURST_LEAD_PS / TRIALS;
+      return int'((trial * slice_ps + longint'($urandom_range(0, int'(slice_ps) - 1))) / 2222);
+    endfunction
+
+    function logic [7:0] priority_mask(int unicast_class);
+      return reserved_classes ? PRIORITY_MASK_INIT | 8'(1 << unicast_class) : PRIORITY_MASK_INIT;
+    endfunction
+
+    function int max_int(int a, int b);
+      return a > b ? a : b;
+    endfunction
+
+    function string hex_byte(logic [7:0] value);
+      string text;
+      text = $sformatf("%02h", value);
+      return text.toupper();
+    endfunction
+
+    virtual task run();
+      verify_status_e    status;
+      bit [NUM_DEST-1:0] members;
+      logic [31:0]       peak;
+      real               worst_ns[2];
+      int                worst_trial[2];
+      int                measured;
+      int                copies_ahead;
+      int                used_peak;
+      int                other_peak;
+      string             used_fifo;
+      string             other_fifo;
+
+      env.wait_cycles(100);
+      learn_stations();
+
+      // VLAN 77 without the egress port, PMAC_MASK 0x01 everywhere
+      egress      = $urandom_range(0, NUM_PORTS - 1);
+      members     = '0;
+      burst_ports = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        members[p]     = p != egress;
+        burst_ports[p] = p != egress;
+      end
+      env.settings.set_vlan(BURST_VLAN, members, '0, 0);
+      for (int p = 0; p < NUM_PORTS; p++) env.settings.set_pmac_mask(p, 8'h01);
+      env.monitors[egress].answer_verify = 1;
+      env.settings.set_preemption(egress, 1);
+      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
+      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                  egress, status.name()));
+
+      // Ten senders of ten copies each at twelve ports
+      copies_ahead = (NUM_PORTS - 2) * (NUM_PORTS - 2);
+      $display("%s: egress port %0d, %0d broadcasts of %s in VLAN %0d with %0d copies, none to port %0d",
+               env.name, egress, NUM_PORTS - 2, burst_classes(), BURST_VLAN, copies_ahead, egress);
+
+      // Each trial in its own slice of the egress clock period
+      worst_ns    = '{0.0, 0.0};
+      worst_trial = '{-1, -1};
+      measured    = 0;
+      used_peak   = 0;
+      other_peak  = 0;
+      used_fifo   = reserved_classes ? string'("reserved") : string'("express");
+      other_fifo  = reserved_classes ? string'("express") : string'("reserved");
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        real    residence_ns;
+        longint slice_ps;
+        int     unicast_class;
+        unicast_class = 4 + trial % 2;
+        env.write(QM_PRIORITY_MASK, 32'(priority_mask(unicast_class)));
+        env.write(QM_FIFO_PEAK, 0);
+        slice_ps = XGMII_PERIOD_PS / TRIALS;
+        burst_trial(trial, unicast_class, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1),
+                    residence_ns);
+        if (residence_ns > 0.0) measured++;
+
+        // Burst and unicast in the reserved FIFO, or all in the express FIFO
+        env.read(QM_FIFO_PEAK, peak);
+        used_peak  = max_int(used_peak, int'(reserved_classes ? peak[7:0] : peak[23:16]));
+        other_peak = max_int(other_peak, int'(reserved_classes ? peak[23:16] : peak[7:0]));
+        if (residence_ns > worst_ns[trial % 2]) begin
+          worst_ns[trial % 2]    = residence_ns;
+          worst_trial[trial % 2] = trial;
+        end
+        env.wait_cycles($urandom_range(10, 50));
+      end
+      env.write(QM_PRIORITY_MASK, 32'(PRIORITY_MASK_INIT));
+
+      $display("FIGURE %s worst of %0d trials: %.1f ns (class 4, PRIORITY_MASK 0x%s, trial %0d), %.1f ns (class 5, PRIORITY_MASK 0x%s, trial %0d), behind %0d copies of %s, %s FIFO peak %0d frames, limit %.1f ns (%s)",
+               env.name, TRIALS, worst_ns[0], hex_byte(priority_mask(4)), worst_trial[0],
+               worst_ns[1], hex_byte(priority_mask(5)), worst_trial[1], copies_ahead,
+               burst_classes(), used_fifo, used_peak, LIMIT_NS, make_target());
+      check(measured == TRIALS, $sformatf("residence measured in %0d of %0d trials", measured,
+                                          TRIALS));
+      check(used_peak > 0 && other_peak == 0, $sformatf(
+            "%s FIFO peak %0d frames and %s FIFO peak %0d, expected the burst in the first only",
+            used_fifo, used_peak, other_fifo, other_peak));
+      for (int i = 0; i < 2; i++) begin
+        check(worst_ns[i] <= LIMIT_NS, $sformatf(
+              "class %0d residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+              4 + i, worst_ns[i], LIMIT_NS));
+      end
+      check_merge_tx();
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic arn_tb_test create_fifo_test(string name, arn_tb_env env);
     arn_test_reserved_flood           reserved_flood;
     arn_test_mask_write_load          mask_write_load;
     arn_test_residence_reserved_burst residence;
+    arn_test_residence_others         others;
     case (name)
-      "reserved_flood":           begin reserved_flood = new(env);  return reserved_flood;  end
-      "mask_write_load":          begin mask_write_load = new(env); return mask_write_load; end
-      "residence_reserved_burst": begin residence = new(env, 7);    return residence;       end
-      "residence_express_burst":  begin residence = new(env, 4);    return residence;       end
-      default:                    return null;
+      "reserved_flood":            begin reserved_flood = new(env);  return reserved_flood;  end
+      "mask_write_load":           begin mask_write_load = new(env); return mask_write_load; end
+      "residence_reserved_burst":  begin residence = new(env, 7);    return residence;       end
+      "residence_express_burst":   begin residence = new(env, 4);    return residence;       end
+      "residence_express_others":  begin others = new(env, 0);       return others;          end
+      "residence_reserved_others": begin others = new(env, 1);       return others;          end
+      default:                     return null;
     endcase
   endfunction
 
