@@ -66,6 +66,21 @@ listed in the following table.
        streams belong in PRIORITY_MASK (Arnhem-TSN Queue Manager, section
        2.3), and the class-7 case of ``top-large.residence_reserved_burst``
        passes.
+   * - ``top-large-residence_express_others``
+     - Twelve ports, VLAN 77 without the egress port, PMAC_MASK 0x01 on
+       every port and PRIORITY_MASK 0xC0. Ten class 1 to 3 broadcasts to
+       the other ports complete in the 40 ns before a class-4 or class-5
+       unicast to the egress port, and the unicast waits in expansion
+       behind their 100 express copies although none of them goes to its
+       port. The worst residence over eight trials is 565.7 to 580.8 ns
+       against 381.1 ns (seeds 1 to 3). The eight-port build passes with
+       289.7 to 297.6 ns behind 36 copies.
+   * - ``top-large-residence_reserved_others``
+     - As ``top-large-residence_express_others`` with class 6 or 7
+       broadcasts and the unicast's class set in PRIORITY_MASK (0xD0 or
+       0xE0), as Arnhem-TSN Queue Manager, section 2.3 asks. The unicast
+       then waits behind 100 reserved copies, with the same residences seed
+       for seed, so the rule for software does not keep the target.
    * - ``top-default-gate_start_burst``
      - Class 5 opens on all eight ports at once while a 1,518-byte
        preemptable frame is on every port's line, with a window that just
