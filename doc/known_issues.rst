@@ -94,17 +94,6 @@ listed in the following table.
        after the opening. The cause is not located, and until it is a gate can be
        overrun when many ports open an express window at once behind
        preemptable frames.
-   * - ``top-default-flood_threshold_low``
-     - With ``TX_THRESHOLD`` of 0 to 3 on the eight ports, ``a_no_underrun``
-       fires during the flood on port 3 at seed 1 (threshold 0) and at seed 2
-       (threshold 1), and the frame is lost at legal register values (Port
-       MAC, sections 3.2 and 4). Seeds 3 and 4 pass, with no copy refused
-       and no frame lost at ingress (``make top-default.flood_threshold_low``).
-   * - ``top-large-flood_threshold_low``
-     - With ``TX_THRESHOLD`` of 2 and 3 only on the twelve ports,
-       ``a_no_underrun`` fires at seeds 1 to 4, each time on a port at 2
-       (ports 0, 9, 10 and 2), before the flood has drained (``make
-       top-large.flood_threshold_low``).
 
 2 Features not yet built
 ========================
