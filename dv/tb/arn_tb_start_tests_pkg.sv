@@ -155,12 +155,9 @@ package arn_tb_start_tests_pkg;
     // ------------------------------------------------------------------------
     // Set-up
     // ------------------------------------------------------------------------
-    task set_up();
+    // Preemption of classes 0 to 3 on every port, answered by its partner
+    task enable_preemption();
       verify_status_e status;
-      env.wait_cycles(100);
-      learn_stations();
-
-      // preemption on every port, answered by its partner
       for (int p = 0; p < NUM_PORTS; p++) begin
         env.settings.set_pmac_mask(p, 8'h0F);
         env.monitors[p].answer_verify = 1;
@@ -170,6 +167,12 @@ package arn_tb_start_tests_pkg;
         env.settings.wait_verify(p, VERIFY_SUCCEEDED, 200_000, status);
         check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s", p, status.name()));
       end
+    endtask
+
+    task set_up();
+      env.wait_cycles(100);
+      learn_stations();
+      enable_preemption();
 
       // pin monitors, classes by ingress port
       for (int p = 0; p < NUM_PORTS; p++) begin
