@@ -79,6 +79,18 @@ listed in the following table.
        after the opening. The cause is not located, and until it is a gate can be
        overrun when many ports open an express window at once behind
        preemptable frames.
+   * - ``top-large-gate_start_limit``
+     - Class 5 opens on all twelve ports at once while 1,518-byte
+       preemptable frames drain on every line, with LATENCY_SPREAD at the
+       1,286 ns that Egress Scheduler, section 6.2.3, allows for frames of
+       up to 1,518 bytes (``make top-large.gate_start_limit``). With seeds 2
+       and 3, 4 of the 24 express frames start 1,400.2 to 2,003.7 ns after
+       the opening against a bound of 1,345 ns (1,463.4 ns behind a
+       preemptable fragment), and 1 and 2 of them end past the close, by up
+       to 519.5 ns. The other express frames start 368.0 ns or more after
+       the opening. With seed 1, which CI runs, the transmit FIFO of port 5
+       runs empty inside a preemptable frame before the second opening, and
+       the run stops at ``a_no_underrun``.
 
 2 Features not yet built
 ========================
