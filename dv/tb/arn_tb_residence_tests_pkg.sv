@@ -385,14 +385,309 @@ package arn_tb_residence_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // residence_start_wait: express residence while a frame start waits
+  // ---------------------------------------------------------------------------
+  // Every port preempts class 0 with verification answered by the partner.
+  // A chain of line-rate streams of 1,518-byte class 0 frames runs from W
+  // through E and the other ports but X, so every port but W and X
+  // transmits, ten of them at twelve ports. The ingress of the last port of
+  // the chain is free. In each trial that port sends one 1,518-byte class 0
+  // frame to the idle port W, and X completes two to four 64-byte class 4
+  // frames to E from about the time that frame arrives. At twelve ports the
+  // ten busy lines hold every frame start, so the start of W's frame waits
+  // for the frame start limit while the express frames reach E.
+  class arn_test_residence_start_wait extends arn_test_residence_loaded;
+    localparam int     FRAME_BYTES      = 1_518;
+    localparam int     URGENT_CLASS     = 4;
+    localparam longint BYTE_PS          = 800;
+    localparam longint FRAME_LINE_PS    = (FRAME_BYTES + 20) * BYTE_PS;
+    localparam longint FIRST_EARLY_PS   = 100_000;
+    localparam longint FIRST_LATE_PS    = 200_000;
+    localparam longint PAIR_SPACING_PS  = 1_000_000;
+    localparam longint PAIR_SPREAD_PS   = 50_000;
+    localparam longint LEAST_SPACING_PS = 200_000;
+    localparam longint MOST_SPACING_PS  = 1_000_000;
+    localparam longint PLACE_LEAD_PS    = 100_000;
+    localparam int     WAIT_TRIALS      = 16;
+    localparam int     URGENT_COUNT[WAIT_TRIALS] = '{2, 2, 2, 2, 3, 4, 3, 4, 3, 4, 3, 4, 3, 4, 3, 4};
+
+    // Frame start limit of Egress Scheduler, section 6.2.2, for frames of
+    // 1,518 bytes on the other ports. Only builds of eleven ports or more
+    // have it.
+    localparam real    START_WAIT_NS    = NUM_PORTS >= 11 ?
+                                          real'((FRAME_BYTES - 4 + 31) / 32 - 8) * 25.6 : 0.0;
+    localparam real    WAIT_LIMIT_NS    = LIMIT_NS + START_WAIT_NS;
+
+    int                idle_port;
+    int                wait_source;
+    int                placed;
+    int                measured;
+    real               worst_urgent_ns;
+    int                worst_urgent_trial;
+    int                worst_urgent_index;
+    real               least_idle_ns;
+    real               worst_idle_ns;
+    int                worst_idle_trial;
+    real               least_offset_ns;
+    real               most_offset_ns;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env, 0);
+      smallest        = FRAME_BYTES;
+      largest         = FRAME_BYTES;
+      queued_frames   = 2;
+      least_idle_ns   = 1.0e18;
+      worst_idle_ns   = -1.0;
+      least_offset_ns = 1.0e18;
+      most_offset_ns  = -1.0e18;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Streams
+    // -------------------------------------------------------------------------
+    // Chain W, E, then the other ports but X in random order
+    function void plan_chain();
+      int chain[$];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (p != idle_port && p != egress && p != express_port) chain.push_back(p);
+      end
+      chain.shuffle();
+      chain.push_front(egress);
+      chain.push_front(idle_port);
+      foreach (stream_dest[p]) stream_dest[p] = -1;
+      for (int i = 0; i + 1 < chain.size(); i++) begin
+        stream_dest[chain[i]] = chain[i+1];
+        stream_ports.push_back(chain[i]);
+        loaded_ports.push_back(chain[i+1]);
+      end
+      wait_source = chain[chain.size()-1];
+      $display("streams: %0d-byte frames, chain %p, %0d loaded lines, egress %0d, idle port %0d fed from %0d, express from %0d",
+               FRAME_BYTES, chain, loaded_ports.size(), egress, idle_port, wait_source,
+               express_port);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Express placement
+    // -------------------------------------------------------------------------
+    // Queues a 64-byte frame on X with its last byte at or after target_ps
+    // and in one slice of the core clock period
+    task place_at(arn_frame item, int slice, longint target_ps, output longint planned_ps);
+      longint start_ps;
+      int     step;
+      while ($time < target_ps - LAST_BYTE_PS - PLACE_LEAD_PS) env.wait_cycles(1);
+      @(negedge arn_tb_env::xgmii_vif[express_port].clk);
+      start_ps = $time + XGMII_PERIOD_PS;
+      while (start_ps + LAST_BYTE_PS < target_ps) start_ps += XGMII_PERIOD_PS;
+      step = 0;
+      while (!in_slice(core_phase_fs(start_ps + LAST_BYTE_PS), slice, 0) && step < 40) begin
+        step++;
+        start_ps += XGMII_PERIOD_PS;
+      end
+      queue_at(item, express_port, start_ps - XGMII_PERIOD_PS / 2);
+      planned_ps = start_ps + LAST_BYTE_PS;
+    endtask
+
+    function longint spacing(int trial);
+      if (URGENT_COUNT[trial] == 2) begin
+        return PAIR_SPACING_PS - PAIR_SPREAD_PS + longint'($urandom_range(0, int'(2 * PAIR_SPREAD_PS)));
+      end
+      return LEAST_SPACING_PS + longint'($urandom_range(0, int'(MOST_SPACING_PS - LEAST_SPACING_PS)));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Trials
+    // -------------------------------------------------------------------------
+    task start_wait_trial(int trial);
+      bit       seen;
+      bit       complete;
+      arn_frame waiting;
+      arn_frame urgent[$];
+      int       slices[$];
+      longint   arrival_ps;
+      longint   target_ps;
+      longint   planned_ps;
+      longint   begin_cycle;
+      real      idle_ns;
+
+      wait_bulk_start(trial, seen);
+      if (!seen) return;
+      if (trial == 0) begin
+        foreach (loaded_ports[i]) env.monitors[loaded_ports[i]].open_window();
+      end
+
+      // W's frame at a random point of the frame on E
+      env.wait_cycles($urandom_range(0, int'(FRAME_LINE_PS)) / 2222);
+      waiting = build_frame(station(idle_port, 0), station(wait_source, 0), FRAME_BYTES);
+      queue_at(waiting, wait_source, $time);
+      while (waiting.start_ps == 0) env.wait_cycles(1);
+      arrival_ps = waiting.start_ps + longint'((FRAME_BYTES + 7) / 8) * XGMII_PERIOD_PS;
+
+      // Express frames from about its arrival
+      target_ps = arrival_ps - FIRST_EARLY_PS +
+                  longint'($urandom_range(0, int'(FIRST_EARLY_PS + FIRST_LATE_PS)));
+      for (int k = 0; k < URGENT_COUNT[trial]; k++) begin
+        arn_frame item;
+        item = build_frame(station(egress, 0), station(express_port, 0), 64, 1, URGENT_CLASS);
+        slices.push_back(placed % TRIALS);
+        placed++;
+        place_at(item, slices[k], target_ps, planned_ps);
+        urgent.push_back(item);
+        target_ps = planned_ps + spacing(trial);
+      end
+
+      // Every copy seen at its port
+      begin_cycle = env.cycles();
+      complete    = 0;
+      while (!complete && env.cycles() - begin_cycle < SEEN_LIMIT_CYCLES) begin
+        env.wait_cycles(4);
+        complete = waiting.egress_start_ps > 0;
+        foreach (urgent[k]) complete &= urgent[k].egress_start_ps > 0;
+      end
+      if (!complete) begin
+        env.error($sformatf("trial %0d: W's frame or an express frame not seen within %0d cycles",
+                            trial, SEEN_LIMIT_CYCLES));
+        return;
+      end
+
+      idle_ns = real'(waiting.egress_start_ps - waiting.last_byte_ps) / 1000.0;
+      $display("trial %0d: class 0 frame from port %0d to idle port %0d: %.1f ns (bound %.1f ns)",
+               trial, wait_source, idle_port, idle_ns, WAIT_LIMIT_NS);
+      check(idle_ns > 0.0 && idle_ns <= WAIT_LIMIT_NS, $sformatf(
+            "trial %0d: the frame to idle port %0d started %.1f ns after its last byte, bound %.1f ns (residence limit and frame start limit)",
+            trial, idle_port, idle_ns, WAIT_LIMIT_NS));
+      if (idle_ns < least_idle_ns) least_idle_ns = idle_ns;
+      if (idle_ns > worst_idle_ns) begin
+        worst_idle_ns    = idle_ns;
+        worst_idle_trial = trial;
+      end
+
+      foreach (urgent[k]) begin
+        real residence_ns;
+        real offset_ns;
+        check(in_slice(core_phase_fs(urgent[k].last_byte_ps), slices[k], PLACE_TOLERANCE_FS),
+              $sformatf("trial %0d: express frame %0d ended %0d fs into the core period, outside slice %0d",
+                        trial, k, core_phase_fs(urgent[k].last_byte_ps), slices[k]));
+        residence_ns = real'(urgent[k].egress_start_ps - urgent[k].last_byte_ps) / 1000.0;
+        offset_ns    = real'(urgent[k].last_byte_ps - waiting.last_byte_ps) / 1000.0;
+        $display("trial %0d: class %0d frame %0d from port %0d to port %0d, last byte %.1f ns after W's frame and %.3f ns into the core period: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns)",
+                 trial, URGENT_CLASS, k, express_port, egress, offset_ns,
+                 real'(core_phase_fs(urgent[k].last_byte_ps)) / 1.0e6, residence_ns,
+                 residence_ns / CORE_PERIOD_NS, residence_ns / BYTE_TIME_NS, LIMIT_NS);
+        check(residence_ns > 0.0 && residence_ns <= LIMIT_NS, $sformatf(
+              "trial %0d: class %0d frame %0d residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+              trial, URGENT_CLASS, k, residence_ns, LIMIT_NS));
+        measured++;
+        if (offset_ns < least_offset_ns) least_offset_ns = offset_ns;
+        if (offset_ns > most_offset_ns) most_offset_ns = offset_ns;
+        if (residence_ns > worst_urgent_ns) begin
+          worst_urgent_ns    = residence_ns;
+          worst_urgent_trial = trial;
+          worst_urgent_index = k;
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Load
+    // -------------------------------------------------------------------------
+    // W's frame holds one of the FRAME_PORT_LIMIT ports that read frames at
+    // once, so the loaded lines are held to carry that many less one
+    task check_wait_load(output real total, output real floor, output int limit);
+      logic [31:0] value;
+      int          lines;
+      env.read(BM_FRAME_PORT_LIMIT, value);
+      limit = value[3:0] == 0 ? 1 : int'(value[3:0]);
+      lines = loaded_ports.size() < limit - 1 ? loaded_ports.size() : limit - 1;
+      floor = LOAD_SHARE * real'(lines);
+      total = 0.0;
+      foreach (loaded_ports[i]) begin
+        arn_xgmii_monitor monitor;
+        monitor = env.monitors[loaded_ports[i]];
+        total  += monitor.window_share();
+        $display("port %0d: %0d frames, line %.1f%% during the trials", loaded_ports[i],
+                 monitor.window_frames, monitor.window_share() * 100.0);
+      end
+      check(total >= floor, $sformatf(
+            "the loaded ports carried %.2f lines, less than %.2f, so the trials did not run under load",
+            total, floor));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Sequence
+    // -------------------------------------------------------------------------
+    virtual task run();
+      verify_status_e status;
+      int             reassembled;
+      int             limit;
+      real            total;
+      real            floor;
+      int             planned_total;
+
+      env.wait_cycles(100);
+      planned_total = 0;
+      foreach (URGENT_COUNT[t]) planned_total += URGENT_COUNT[t];
+      egress = $urandom_range(0, NUM_PORTS - 1);
+      do begin
+        express_port = $urandom_range(0, NUM_PORTS - 1);
+      end while (express_port == egress);
+      do begin
+        idle_port = $urandom_range(0, NUM_PORTS - 1);
+      end while (idle_port == egress || idle_port == express_port);
+      plan_chain();
+      learn_stations();
+
+      // Class 0 preemptable on every port, verified with the partner
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.settings.set_pmac_mask(p, 8'h01);
+        env.monitors[p].answer_verify = 1;
+        env.settings.set_preemption(p, 1);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.settings.wait_verify(p, VERIFY_SUCCEEDED, 200_000, status);
+        check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                    p, status.name()));
+      end
+
+      @(posedge env.core_vif.clk);
+      core_edge_ps    = $time;
+      reassembled     = env.monitors[egress].reassembled;
+      worst_urgent_ns = 0.0;
+      feeding         = 1;
+      fork
+        feed();
+      join_none
+
+      for (int trial = 0; trial < WAIT_TRIALS; trial++) start_wait_trial(trial);
+      check_wait_load(total, floor, limit);
+      feeding = 0;
+      env.drain(400_000);
+
+      $display("FIGURE %s: %0d class %0d frames to port %0d in %0d trials, last bytes %.1f to %.1f ns after the frame to idle port %0d, worst residence %.1f ns (trial %0d frame %0d), limit %.1f ns; frame to the idle port %.1f to %.1f ns (trial %0d), bound %.1f ns with a frame start limit of %.1f ns; %0d loaded lines carried %.2f lines, floor %.2f (FRAME_PORT_LIMIT %0d); %0d frames preempted on port %0d (%s)",
+               env.name, measured, URGENT_CLASS, egress, WAIT_TRIALS, least_offset_ns, most_offset_ns,
+               idle_port, worst_urgent_ns, worst_urgent_trial, worst_urgent_index, LIMIT_NS,
+               least_idle_ns, worst_idle_ns, worst_idle_trial, WAIT_LIMIT_NS, START_WAIT_NS,
+               loaded_ports.size(), total, floor, limit,
+               env.monitors[egress].reassembled - reassembled, egress, target());
+      check(measured == planned_total, $sformatf("%0d of %0d express frames measured", measured,
+                                                 planned_total));
+      check(env.monitors[egress].reassembled > reassembled, $sformatf(
+            "no preemptable frame was preempted on port %0d", egress));
+      check_merge_tx();
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic arn_tb_test create_residence_test(string name, arn_tb_env env);
-    arn_test_residence_loaded residence_loaded;
+    arn_test_residence_loaded     residence_loaded;
+    arn_test_residence_start_wait start_wait;
     case (name)
-      "residence_loaded": begin residence_loaded = new(env, 0); return residence_loaded; end
-      "residence_starts": begin residence_loaded = new(env, 1); return residence_loaded; end
-      default:            return null;
+      "residence_loaded":     begin residence_loaded = new(env, 0); return residence_loaded; end
+      "residence_starts":     begin residence_loaded = new(env, 1); return residence_loaded; end
+      "residence_start_wait": begin start_wait = new(env);          return start_wait;       end
+      default:                return null;
     endcase
   endfunction
 
