@@ -681,6 +681,38 @@ residence_express_burst  As residence_reserved_burst with the unicast in class 4
                          an express copy at the egress port, against the same limit.
 ======================== ============================================================ ===============================================
 
+The test of express residence while a frame start waits for
+``FRAME_PORT_LIMIT`` runs on the large and default builds. It is listed in
+the following table.
+
+======================== ============================================================ ===============================================
+Test                     Checks                                                       Cover points
+======================== ============================================================ ===============================================
+residence_start_wait     PMAC_MASK 0x01 and preemption verified with the partner on   Start of the frame to W held at the frame start
+                         every port. A chain of line-rate streams of untagged         limit by ten busy ports (large build) while
+                         1,518-byte class 0 frames runs from an idle port W through   express frames reach E. Express last bytes from
+                         the egress port E and every other port but X, so ten lines   100 ns before the frame to W arrives to about
+                         transmit in the large build and six in the default build.    1.8 us after, each in its own eighth of the
+                         In each of 16 trials the last port of the chain, whose       core clock period in turn.
+                         ingress is free, sends a 1,518-byte class 0 frame to W at a
+                         random point of the frame on E's line, and X completes
+                         64-byte class 4 frames to E from 100 ns before to 200 ns
+                         after the last byte of that frame: two about 1 us apart in
+                         trials 0 to 3, and three or four at spacings of 200 ns to
+                         1 us in the others. The residence of every express frame
+                         must be within the limit of section 4. W's frame must start
+                         within that limit plus the frame start wait of Egress
+                         Scheduler section 6.2.2 for 1,518-byte frames on the other
+                         ports, (48 - 8) x 25.6 ns = 1,024 ns in the large build and
+                         none in the default build, which gives 1,405.1 ns and
+                         381.1 ns. The loaded lines must carry between them at least
+                         95% of ``FRAME_PORT_LIMIT`` less one lines, because W's
+                         frame takes one of the ports that read at once. No frame
+                         may be lost, every frame is delivered once and intact, and
+                         the counters match the model. ``MM_FRAG_TX`` and
+                         ``MM_HOLD`` as for mm_mixed.
+======================== ============================================================ ===============================================
+
 3 Requirements and review findings
 ==================================
 
@@ -758,6 +790,11 @@ frame behind express broadcasts     residence_express_burst (large   copies comp
 Residence of an express frame       residence_loaded (default and    The limit of section 4 with every other
 with every other port               large builds), residence_starts  port transmitting long frames, or starting
 transmitting                        (large build)                    frames of 64 to 200 bytes.
+Residence of an express frame       residence_start_wait (large and  The limit of section 4 while a frame to an
+while a frame start waits for       default builds)                  idle port waits behind ten busy ports, and
+FRAME_PORT_LIMIT                                                     that frame's start within the limit plus
+                                                                     the wait of Egress Scheduler section
+                                                                     6.2.2.
 =================================== ================================ ==========================================
 
 4 Measurements
