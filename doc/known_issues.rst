@@ -79,6 +79,17 @@ listed in the following table.
        after the opening. The cause is not located, and until it is a gate can be
        overrun when many ports open an express window at once behind
        preemptable frames.
+   * - ``top-large-residence_start_wait``
+     - Ten ports, E among them, transmit 1,518-byte class 0 frames back to
+       back, and a frame to the idle port W waits for a frame start. A
+       class-4 frame to E whose last byte came 142.2 ns after that of W's
+       frame took 398.9 ns against 381.1 ns (``make
+       top-large.residence_start_wait``, seed 3). The worst of 50 frames was
+       364.1 ns at seed 1 and 303.4 ns at seed 2. The wait was not traced.
+       It agrees with Arnhem-TSN Buffer Manager, section 5.1, by which E is
+       not busy in the reader once its preemptable frame has been read in
+       full, so while ten ports are busy its express frame waits for a start
+       like any start on an idle port (section 4.5).
 
 2 Features not yet built
 ========================
