@@ -85,7 +85,9 @@ listed in the following table.
        class-4 frame to E whose last byte came 142.2 ns after that of W's
        frame took 398.9 ns against 381.1 ns (``make
        top-large.residence_start_wait``, seed 3). The worst of 50 frames was
-       364.1 ns at seed 1 and 303.4 ns at seed 2. The wait was not traced.
+       364.1 ns at seed 1 and 303.4 ns at seed 2. With the simulation
+       arguments of the same target, seeds 6 and 7 fail with 404.0 and
+       418.1 ns, and seeds 4, 5 and 8 pass. The wait was not traced.
        It agrees with Arnhem-TSN Buffer Manager, section 5.1, by which E is
        not busy in the reader once its preemptable frame has been read in
        full, so while ten ports are busy its express frame waits for a start
