@@ -239,10 +239,9 @@ package arn_tb_overload_tests_pkg;
   // broadcast and the rest unicast to another port. Copies may be refused
   // at ingress or admission, where the statistics count them, but none may
   // leave cut or errored. +overload_pmac_zero keeps every PMAC_MASK at 0.
+  // Tests that extend it may change flood_frames before the flood.
   class arn_test_flood_preempt extends arn_tb_traffic_test;
-    localparam int FLOOD_FRAMES      = 18;
     localparam int BROADCAST_PERCENT = 40;
-    localparam int MAX_SUM           = FLOOD_FRAMES * NUM_DEST;
     // A frame completes when its last word leaves its 16-word receive FIFO.
     // While the write path of twelve ports runs behind, a full FIFO takes
     // about 460 ns to drain at a thirteenth of the core path, so completion
@@ -251,6 +250,7 @@ package arn_tb_overload_tests_pkg;
 
     bit             preempt;
     bit             pmac_zero;
+    int             flood_frames;
     int             smallest;
     int             largest;
     arn_copy_ledger ledger;
@@ -258,10 +258,11 @@ package arn_tb_overload_tests_pkg;
 
     function new(arn_tb_env test_env, bit with_preemption);
       super.new(test_env, 1_000_000);
-      preempt   = with_preemption;
-      pmac_zero = $test$plusargs("overload_pmac_zero");
-      smallest  = 64;
-      largest   = 1504;
+      preempt      = with_preemption;
+      pmac_zero    = $test$plusargs("overload_pmac_zero");
+      flood_frames = 18;
+      smallest     = 64;
+      largest      = 1504;
     endfunction
 
     // Ingress counts of every port: frames kept and frames lost whole
@@ -291,7 +292,7 @@ package arn_tb_overload_tests_pkg;
       end
     endtask
 
-    task configure();
+    virtual task configure();
       logic [7:0] masks[NUM_PORTS];
       for (int p = 0; p < NUM_PORTS; p++) begin
         masks[p] = pmac_zero ? 8'h00 : 8'($urandom);
@@ -313,7 +314,7 @@ package arn_tb_overload_tests_pkg;
 
     function void queue_flood();
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int i = 0; i < FLOOD_FRAMES; i++) begin
+        for (int i = 0; i < flood_frames; i++) begin
           arn_frame    item;
           logic [47:0] dest;
           int          other;
@@ -323,7 +324,8 @@ package arn_tb_overload_tests_pkg;
             other = (p + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
             dest  = station(other, 0);
           end
-          item              = build_frame(dest, station(p, 0), $urandom_range(smallest - 4, largest - 4) + 4, 1,
+          item              = build_frame(dest, station(p, 0),
+                                          $urandom_range(smallest - 4, largest - 4) + 4, 1,
                                           $urandom_range(0, 7));
           item.ingress_port = p;
           item.ready_ps     = $time;
@@ -333,20 +335,43 @@ package arn_tb_overload_tests_pkg;
       end
     endfunction
 
-    // Sums of exactly count entries of values, as a bit per sum
-    function void choose_sums(const ref int values[$], input int count,
-                              output bit sums[MAX_SUM + 1]);
-      bit reach[FLOOD_FRAMES + 1][MAX_SUM + 1];
-      reach[0][0] = 1'b1;
+    // Sums up to top of exactly count of the values, as a bit per sum
+    function void choose_sums(const ref int values[$], input int count, input int top,
+                              output bit sums[]);
+      bit reach[];
+      reach    = new[(count + 1) * (top + 1)];
+      reach[0] = 1'b1;
       foreach (values[i]) begin
-        for (int k = i; k >= 0; k--) begin
-          for (int s = MAX_SUM - values[i]; s >= 0; s--) begin
-            if (reach[k][s]) reach[k+1][s+values[i]] = 1'b1;
+        for (int k = (i < count ? i : count - 1); k >= 0; k--) begin
+          for (int s = top - values[i]; s >= 0; s--) begin
+            if (reach[k * (top + 1) + s]) reach[(k + 1) * (top + 1) + s + values[i]] = 1'b1;
           end
         end
       end
-      sums = reach[count];
+      sums = new[top + 1];
+      for (int s = 0; s <= top; s++) sums[s] = reach[count * (top + 1) + s];
     endfunction
+
+    // Summary of the flood for its FIGURE line
+    virtual function string flood_figure(string counts);
+      return counts;
+    endfunction
+
+    // Names a port in the underrun check
+    virtual function string port_label(int port);
+      return $sformatf("port %0d", port);
+    endfunction
+
+    // Underruns of every port, which must all be 0
+    task read_underruns(output longint total);
+      total = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [31:0] value;
+        env.settings.read_mac(p, MAC_TX_UNDERRUNS, value);
+        total += longint'(value[15:0]);
+        check(value[15:0] == 0, $sformatf("%s TX_UNDERRUNS is %0d", port_label(p), value[15:0]));
+      end
+    endtask
 
     // Every missing copy was refused at admission or belongs to a frame lost
     // whole at ingress. A frame with no copy delivered may be either, so the
@@ -364,8 +389,10 @@ package arn_tb_overload_tests_pkg;
       longint delivered_total;
       longint refused_total;
       longint lost_total;
-      bit     reach[NUM_PORTS * MAX_SUM + 1];
-      int     reach_top;
+      longint rest;
+      int     top;
+      bit     reach[];
+      string  counts;
       string  build;
 
       read_ingress(kept, lost);
@@ -393,29 +420,29 @@ package arn_tb_overload_tests_pkg;
       end
 
       // Frames lost whole at ingress, port by port
-      reach[0]  = 1'b1;
-      reach_top = 0;
+      top      = flood_frames * NUM_DEST;
+      reach    = new[NUM_PORTS * top + 1];
+      reach[0] = 1'b1;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        bit     sums[MAX_SUM + 1];
-        bit     next[NUM_PORTS * MAX_SUM + 1];
+        bit     sums[];
+        bit     next[];
         longint port_lost;
         port_lost   = lost[p] - lost_before[p];
         lost_total += port_lost;
-        check(kept[p] - kept_before[p] == FLOOD_FRAMES - port_lost, $sformatf(
+        check(kept[p] - kept_before[p] == flood_frames - port_lost, $sformatf(
               "port %0d: RX_FRAMES rose by %0d and %0d frames were lost at ingress, of %0d sent",
-              p, kept[p] - kept_before[p], port_lost, FLOOD_FRAMES));
-        check(port_lost <= unseen[p].size(), $sformatf(
+              p, kept[p] - kept_before[p], port_lost, flood_frames));
+        check(port_lost >= 0 && port_lost <= unseen[p].size(), $sformatf(
               "port %0d: %0d frames lost at ingress, only %0d had no copy delivered", p, port_lost,
               unseen[p].size()));
-        if (port_lost > unseen[p].size()) continue;
-        choose_sums(unseen[p], int'(port_lost), sums);
-        next = '{default: 1'b0};
-        for (int a = 0; a <= reach_top; a++) begin
+        if (port_lost < 0 || port_lost > unseen[p].size()) continue;
+        choose_sums(unseen[p], int'(port_lost), top, sums);
+        next = new[NUM_PORTS * top + 1];
+        for (int a = 0; a <= p * top; a++) begin
           if (!reach[a]) continue;
-          for (int b = 0; b <= MAX_SUM; b++) if (sums[b]) next[a+b] = 1'b1;
+          for (int b = 0; b <= top; b++) if (sums[b]) next[a+b] = 1'b1;
         end
-        reach      = next;
-        reach_top += MAX_SUM;
+        reach = next;
       end
 
       // Copies refused at admission, port by port and in all
@@ -430,15 +457,21 @@ package arn_tb_overload_tests_pkg;
       build = "default";
       if (NUM_PORTS > 8) build = "large";
       if (NUM_PORTS < 8) build = "small";
-      $display("FIGURE %s: %0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress (make top-%s.%s)",
-               env.name, flood.size(), expected_total, delivered_total, refused_total, lost_total,
-               build, env.name);
-      check(expected_total - delivered_total - refused_total >= 0 &&
-            expected_total - delivered_total - refused_total <= NUM_PORTS * MAX_SUM &&
-            reach[expected_total - delivered_total - refused_total], $sformatf(
+      counts = $sformatf("%0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress",
+                         flood.size(), expected_total, delivered_total, refused_total, lost_total);
+      $display("FIGURE %s: %s (make top-%s.%s)", env.name, flood_figure(counts), build, env.name);
+      rest = expected_total - delivered_total - refused_total;
+      check(rest >= 0 && rest < reach.size() && reach[rest], $sformatf(
             "%0d copies missing, %0d refused at admission, and no choice of the %0d frames lost at ingress accounts for the other %0d",
-            expected_total - delivered_total, refused_total, lost_total,
-            expected_total - delivered_total - refused_total));
+            expected_total - delivered_total, refused_total, lost_total, rest));
+    endtask
+
+    // Accounting and underruns once the flood has drained
+    virtual task check_flood(longint kept_before[NUM_PORTS], longint lost_before[NUM_PORTS],
+                             longint drops_before[NUM_DEST]);
+      longint underruns;
+      account(kept_before, lost_before, drops_before);
+      read_underruns(underruns);
     endtask
 
     virtual task run();
@@ -468,12 +501,7 @@ package arn_tb_overload_tests_pkg;
       scoreboard.lossy      = 0;
       scoreboard.reorder_ps = arn_scoreboard::REORDER_DEFAULT_PS;
 
-      account(kept_before, lost_before, drops_before);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [31:0] value;
-        env.settings.read_mac(p, MAC_TX_UNDERRUNS, value);
-        check(value[15:0] == 0, $sformatf("port %0d TX_UNDERRUNS is %0d", p, value[15:0]));
-      end
+      check_flood(kept_before, lost_before, drops_before);
       check_merge_tx();
       env.check_counters(0);
     endtask

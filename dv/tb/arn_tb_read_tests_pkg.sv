@@ -72,20 +72,18 @@ package arn_tb_read_tests_pkg;
   // ---------------------------------------------------------------------------
   // Every port takes a TX_THRESHOLD of lowest to highest before the set-up of
   // flood_preempt, then receives frames_per_port frames. One port always
-  // takes lowest, and with a lowest of 0 another port takes 1. The frame
-  // count of flood_preempt is fixed at 18, so the flood and its accounting
-  // are sized here.
+  // takes lowest, and with a lowest of 0 another port takes 1.
   class arn_test_flood_threshold extends arn_test_flood_read;
-    int frames;
-    int lowest;
-    int highest;
-    int threshold[NUM_PORTS];
+    int     lowest;
+    int     highest;
+    int     threshold[NUM_PORTS];
+    longint underruns;
 
     function new(arn_tb_env test_env, int frames_per_port, int lowest_words, int highest_words);
       super.new(test_env, 1, 0);
-      frames  = frames_per_port;
-      lowest  = lowest_words;
-      highest = highest_words;
+      flood_frames = frames_per_port;
+      lowest       = lowest_words;
+      highest      = highest_words;
     endfunction
 
     function logic [23:0] mac_register(int port, logic [23:0] offset);
@@ -115,177 +113,26 @@ package arn_tb_read_tests_pkg;
       $display("flood: TX_THRESHOLD %p", threshold);
     endtask
 
-    function void queue_frames();
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int i = 0; i < frames; i++) begin
-          arn_frame    item;
-          logic [47:0] dest;
-          int          other;
-          if ($urandom_range(0, 99) < BROADCAST_PERCENT) begin
-            dest = 48'hFFFF_FFFF_FFFF;
-          end else begin
-            other = (p + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
-            dest  = station(other, 0);
-          end
-          item              = build_frame(dest, station(p, 0),
-                                          $urandom_range(smallest - 4, largest - 4) + 4, 1,
-                                          $urandom_range(0, 7));
-          item.ingress_port = p;
-          item.ready_ps     = $time;
-          env.send(item);
-          flood.push_back(item);
-        end
-      end
-    endfunction
-
-    // Sums up to top of exactly count of the values, as a bit per sum
-    function void count_sums(const ref int values[$], input int count, input int top,
-                             output bit sums[]);
-      bit reach[];
-      reach    = new[(count + 1) * (top + 1)];
-      reach[0] = 1'b1;
-      foreach (values[i]) begin
-        for (int k = (i < count ? i : count - 1); k >= 0; k--) begin
-          for (int s = top - values[i]; s >= 0; s--) begin
-            if (reach[k * (top + 1) + s]) reach[(k + 1) * (top + 1) + s + values[i]] = 1'b1;
-          end
-        end
-      end
-      sums = new[top + 1];
-      for (int s = 0; s <= top; s++) sums[s] = reach[count * (top + 1) + s];
-    endfunction
-
-    // The checks of flood_preempt for frames_per_port frames a port
-    task account_frames(longint kept_before[NUM_PORTS], longint lost_before[NUM_PORTS],
-                        longint drops_before[NUM_DEST], longint underruns);
-      longint kept[NUM_PORTS];
-      longint lost[NUM_PORTS];
-      longint drops[NUM_DEST];
-      longint partial[NUM_DEST];
-      longint missing_at[NUM_DEST];
-      int     unseen[NUM_PORTS][$];
-      longint expected_total;
-      longint delivered_total;
-      longint refused_total;
-      longint lost_total;
-      longint rest;
-      int     top;
-      bit     reach[];
-      string  build;
-
-      read_ingress(kept, lost);
-      read_refusals(drops);
-      foreach (flood[i]) begin
-        bit [NUM_DEST-1:0] expected;
-        bit [NUM_DEST-1:0] delivered;
-        longint            id;
-        id        = longint'(flood[i].id);
-        expected  = ledger.expected.exists(id) ? ledger.expected[id] : '0;
-        delivered = ledger.delivered.exists(id) ? ledger.delivered[id] : '0;
-        check(ledger.expected.exists(id), $sformatf("%s never completed at ingress",
-                                                    flood[i].describe()));
-        check((delivered & ~expected) == '0, $sformatf("%s delivered to ports %0h, model %0h",
-                                                       flood[i].describe(), delivered, expected));
-        expected_total  += $countones(expected);
-        delivered_total += $countones(delivered & expected);
-        for (int d = 0; d < NUM_DEST; d++) begin
-          if (expected[d] && !delivered[d]) begin
-            missing_at[d]++;
-            if (delivered != '0) partial[d]++;
-          end
-        end
-        if (delivered == '0) unseen[flood[i].ingress_port].push_back($countones(expected));
-      end
-
-      // Frames lost whole at ingress, port by port
-      top      = frames * NUM_DEST;
-      reach    = new[NUM_PORTS * top + 1];
-      reach[0] = 1'b1;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        bit     sums[];
-        bit     next[];
-        longint port_lost;
-        port_lost   = lost[p] - lost_before[p];
-        lost_total += port_lost;
-        check(kept[p] - kept_before[p] == frames - port_lost, $sformatf(
-              "port %0d: RX_FRAMES rose by %0d and %0d frames were lost at ingress, of %0d sent",
-              p, kept[p] - kept_before[p], port_lost, frames));
-        check(port_lost >= 0 && port_lost <= unseen[p].size(), $sformatf(
-              "port %0d: %0d frames lost at ingress, only %0d had no copy delivered", p, port_lost,
-              unseen[p].size()));
-        if (port_lost < 0 || port_lost > unseen[p].size()) continue;
-        count_sums(unseen[p], int'(port_lost), top, sums);
-        next = new[NUM_PORTS * top + 1];
-        for (int a = 0; a <= p * top; a++) begin
-          if (!reach[a]) continue;
-          for (int b = 0; b <= top; b++) if (sums[b]) next[a+b] = 1'b1;
-        end
-        reach = next;
-      end
-
-      // Copies refused at admission, port by port and in all
-      for (int d = 0; d < NUM_DEST; d++) begin
-        longint refused;
-        refused        = drops[d] - drops_before[d];
-        refused_total += refused;
-        check(refused >= partial[d] && refused <= missing_at[d], $sformatf(
-              "port %0d: QUEUE_DROP rose by %0d, %0d copies missing, %0d of them from frames delivered elsewhere",
-              d, refused, missing_at[d], partial[d]));
-      end
-      build = "default";
-      if (NUM_PORTS > 8) build = "large";
-      if (NUM_PORTS < 8) build = "small";
-      $display("FIGURE %s: TX_THRESHOLD %0d to %0d, %0d frames, %0d copies expected, %0d delivered, %0d refused at admission, %0d frames lost at ingress, %0d underruns (make top-%s.%s)",
-               env.name, lowest, highest, flood.size(), expected_total, delivered_total,
-               refused_total, lost_total, underruns, build, env.name);
-      rest = expected_total - delivered_total - refused_total;
-      check(rest >= 0 && rest < reach.size() && reach[rest], $sformatf(
-            "%0d copies missing, %0d refused at admission, and no choice of the %0d frames lost at ingress accounts for the other %0d",
-            expected_total - delivered_total, refused_total, lost_total, rest));
+    virtual task configure();
+      set_thresholds();
+      super.configure();
     endtask
 
-    virtual task run();
-      longint kept_before[NUM_PORTS];
-      longint lost_before[NUM_PORTS];
-      longint drops_before[NUM_DEST];
-      longint underruns;
+    virtual function string port_label(int port);
+      return $sformatf("port %0d at TX_THRESHOLD %0d:", port, threshold[port]);
+    endfunction
 
-      ledger = new(scoreboard);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        env.drivers[p].listener  = ledger;
-        env.monitors[p].listener = ledger;
-      end
-      env.cpu_master.listener = ledger;
-      env.cpu_slave.listener  = ledger;
-      env.cpu_slave.ready_percent = 100;
+    virtual function string flood_figure(string counts);
+      return $sformatf("TX_THRESHOLD %0d to %0d, %s, %0d underruns", lowest, highest, counts,
+                       underruns);
+    endfunction
 
-      env.wait_cycles(100);
-      set_thresholds();
-      configure();
-      learn_stations();
-
-      read_ingress(kept_before, lost_before);
-      read_refusals(drops_before);
-      scoreboard.lossy      = 1;
-      scoreboard.reorder_ps = FLOOD_REORDER_PS;
-      queue_frames();
-      env.drain(1_000_000);
-      scoreboard.lossy      = 0;
-      scoreboard.reorder_ps = arn_scoreboard::REORDER_DEFAULT_PS;
-
-      // Underruns of the flood
-      underruns = 0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [31:0] value;
-        env.settings.read_mac(p, MAC_TX_UNDERRUNS, value);
-        underruns += longint'(value[15:0]);
-        check(value[15:0] == 0, $sformatf("port %0d at TX_THRESHOLD %0d: TX_UNDERRUNS is %0d", p,
-                                          threshold[p], value[15:0]));
-      end
-
-      account_frames(kept_before, lost_before, drops_before, underruns);
-      check_merge_tx();
-      env.check_counters(0);
+    // Underruns are read ahead of the accounting so that its FIGURE line
+    // can carry them
+    virtual task check_flood(longint kept_before[NUM_PORTS], longint lost_before[NUM_PORTS],
+                             longint drops_before[NUM_DEST]);
+      read_underruns(underruns);
+      account(kept_before, lost_before, drops_before);
     endtask
   endclass
 
