@@ -190,8 +190,14 @@ module arn_bm_reader
   // start on an idle port waits while regs_rd_frame_limit ports are busy, so
   // the busy ports never drain more words than the reads carry. The count is
   // registered, so the cycle after such a start admits no other one.
+  //
+  // While an idle port waits at the limit, the waiting ports start in the
+  // order in which their requests arose, and a busy port starts no
+  // preemptable frame and at most one express frame, so every busy port
+  // becomes idle within two frames and the wait is bounded.
   logic [NUM_PORTS-1:0]    port_busy;
   logic [PORT_COUNT_W-1:0] busy_count;
+  logic                    at_limit;
   logic [NUM_CHANNELS-1:0] start_ok;
   logic                    port_start;
   logic                    start_open_q;
@@ -202,17 +208,113 @@ module arn_bm_reader
       port_busy[p] = started_q[2*p] || started_q[2*p+1];
       busy_count   = busy_count + PORT_COUNT_W'(port_busy[p]);
     end
-    start_ok = '1;
-    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
-      start_ok[c] = started_q[c] || port_busy[c/2] || start_open_q;
-    end
+    at_limit = !(32'(busy_count) < 32'(regs_rd_frame_limit));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_open_q <= 1'b0;
     end else begin
-      start_open_q <= (32'(busy_count) < 32'(regs_rd_frame_limit)) && !port_start;
+      start_open_q <= !at_limit && !port_start;
+    end
+  end
+
+  // Start requests of idle ports
+  logic [NUM_PORTS-1:0]                port_request;
+  logic [NUM_PORTS-1:0]                request_q;
+  logic [NUM_PORTS-1:0]                request_rise;
+  logic [NUM_PORTS-1:0]                wait_q;
+  logic                                start_wait_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] first_q;
+  logic [NUM_PORTS-1:0]                oldest_q;
+  logic [NUM_PORTS-1:0]                express_allow_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_request[p] = !port_busy[p]
+                     && ((job_valid[2*p] && !is_discard[2*p] && room_ok_q[2*p])
+                         || (job_valid[2*p+1] && !is_discard[2*p+1] && room_ok_q[2*p+1]));
+      request_rise[p] = port_request[p] && !request_q[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q    <= '0;
+      wait_q       <= '0;
+      start_wait_q <= 1'b0;
+    end else begin
+      request_q    <= port_request;
+      wait_q       <= port_request & (wait_q | {NUM_PORTS{at_limit}});
+      start_wait_q <= |(port_request & (wait_q | {NUM_PORTS{at_limit}}));
+    end
+  end
+
+  // Request age. first_q[i][j], i < j, is set when port i asked first. Two
+  // requests of the same cycle go by port index.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = i + 1; j < NUM_PORTS; j++) begin
+          if (request_rise[i] || request_rise[j]) begin
+            first_q[i][j] <= request_rise[j];
+          end
+        end
+      end
+    end
+  end
+
+  // Oldest waiting port, registered from the waits of the previous cycle
+  logic [NUM_PORTS-1:0] oldest;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      oldest[i] = wait_q[i];
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (j < i && wait_q[j] && first_q[j][i]) begin
+          oldest[i] = 1'b0;
+        end else if (j > i && wait_q[j] && !first_q[i][j]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q <= '0;
+    end else begin
+      oldest_q <= oldest;
+    end
+  end
+
+  // Express allowance of a busy port. It is spent by an express frame in
+  // progress while a start waits, and given back once the port is idle, or
+  // once no start waits and the express channel has no frame in progress.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_allow
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        express_allow_q[p] <= 1'b1;
+      end else begin
+        if (start_wait_q && (started_q[2*p] || read_hot_s1[2*p])) begin
+          express_allow_q[p] <= 1'b0;
+        end else if (!port_busy[p] || (!start_wait_q && !started_q[2*p])) begin
+          express_allow_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    start_ok = '1;
+    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
+      if (port_busy[c/2]) begin
+        start_ok[c] = started_q[c] || !start_wait_q || ((c % 2 == 0) && express_allow_q[c/2]);
+      end else begin
+        start_ok[c] = start_open_q && (!start_wait_q || oldest_q[c/2]);
+      end
     end
   end
 

@@ -46,6 +46,14 @@ module tb_bm;
   localparam int MIX_FRAMES     = 24;
   localparam int MIX_WINDOW     = 4000;
   localparam int MIX_BROADCAST  = 40;
+  // start order case: ORDER_LIMIT ports keep frames of ORDER_BYTES on both
+  // channels, and the start of the next port must come within two such
+  // frames on a line of MIX_PERIOD cycles a word (Egress Scheduler, section
+  // 6.2.2), with ORDER_SLACK cycles for the reads and the registered counts
+  localparam int ORDER_LIMIT    = 5;
+  localparam int ORDER_BYTES    = 1500;
+  localparam int ORDER_FRAMES   = 24;
+  localparam int ORDER_SLACK    = 100;
   // release engine closed-segment FIFO, held by admission one entry early
   localparam int CLOSED_DEPTH   = 32;
 
@@ -85,7 +93,8 @@ module tb_bm;
     MODE_LAST_CELLS,
     MODE_LOWER,
     MODE_MULTICAST_FULL,
-    MODE_LINE_MIX
+    MODE_LINE_MIX,
+    MODE_START_ORDER
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -235,6 +244,7 @@ module tb_bm;
   int          line_sent [NUM_PORTS];
   int          line_cuts;
   bit          mix_preempt;
+  bit          order_idle_port;
 
   // statistics
   int          words_written;
@@ -401,6 +411,10 @@ module tb_bm;
         frame.length    = $urandom_range(1500, 60);
         frame.dest_mask = ($urandom_range(99) < MIX_BROADCAST) ? ((1 << NUM_DEST) - 1)
                                                               : (1 << $urandom_range(NUM_PORTS - 1));
+      end
+      MODE_START_ORDER: begin
+        frame.length    = ORDER_BYTES;
+        frame.dest_mask = order_idle_port ? (1 << ORDER_LIMIT) : (1 << (frame.id % ORDER_LIMIT));
       end
       MODE_MULTICAST_FULL: begin
         frame.length    = $urandom_range(1518, 60);
@@ -847,7 +861,8 @@ module tb_bm;
         copy.edit    = edit_t'({$urandom, $urandom});
         copy.out_words = edited_words(copy.frame.length, copy.edit);
         copy.delta     = edit_delta(copy.edit);
-        if ((mode == MODE_OVERLOAD || mode == MODE_LINE_MIX) && !copy.discard) begin
+        if ((mode == MODE_OVERLOAD || mode == MODE_LINE_MIX || mode == MODE_START_ORDER)
+            && !copy.discard) begin
           line_frames[channel].push_back(copy.out_words);
         end
         channel_jobs[channel].push_back(copy);
@@ -1070,7 +1085,7 @@ module tb_bm;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (mode == MODE_OVERLOAD && c < CPU_CHANNEL) begin
         if (c % 2 == 0) drive_line(c);
-      end else if (mode == MODE_LINE_MIX && c < CPU_CHANNEL) begin
+      end else if ((mode == MODE_LINE_MIX || mode == MODE_START_ORDER) && c < CPU_CHANNEL) begin
         if (c % 2 == 0) drive_port_line(c / 2);
       end else if (occupancy[c] > 0 && $urandom_range(99) < drain_percent[c]) begin
         occupancy[c]--;
@@ -1088,7 +1103,7 @@ module tb_bm;
     // preempted. Where the bench has no such frames, every preemptable
     // channel that drains is taken as busy.
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (mode == MODE_LINE_MIX) begin
+      if (mode == MODE_LINE_MIX || mode == MODE_START_ORDER) begin
         pmac_busy[p] = (line_sending[p] && line_channel[p] == 2 * p + 1) || (line_held[p] > 0);
       end else begin
         pmac_busy[p] = 1'b1;
@@ -1672,6 +1687,10 @@ module tb_bm;
     run_line_mix(1'b1);
     check_quiet("line mix preempt");
 
+    // an idle port's start while the busy ports chain frames on both channels
+    run_start_order();
+    check_quiet("start order");
+
     // port channels of equal room taking turns, run only with +tie_turns as
     // a check of its own
     if ($test$plusargs("tie_turns")) begin
@@ -1871,6 +1890,103 @@ module tb_bm;
       if (line_started[p] == 0) fail($sformatf("%s: port %0d started no frame", name, p));
     end
     if (preempt && line_cuts == 0) fail("line mix preempt: no frame was cut");
+    reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Start order
+  // ---------------------------------------------------------------------------
+  // Ports 0 to ORDER_LIMIT - 1 hold a backlog of long frames on both channels
+  // with FRAME_PORT_LIMIT at ORDER_LIMIT, so every one of them is busy and
+  // has a next frame ready on its other channel whenever one ends. Then one
+  // frame for port ORDER_LIMIT, which is idle, reaches the reader. Its first
+  // read must come within the line time of two frames of the busy ports.
+  task automatic run_start_order();
+    int    idle_port;
+    int    queued;
+    int    busy;
+    int    job_step;
+    int    bound;
+    int    words;
+    copy_c waiting;
+    idle_port = ORDER_LIMIT;
+    words     = (ORDER_BYTES + 10 + WORD_BYTES - 1) / WORD_BYTES;
+    bound     = 2 * (words + 1) * MIX_PERIOD + ORDER_SLACK;
+    mode = MODE_START_ORDER;
+    default_controls();
+    discard_percent = 0;
+    job_percent     = 100;
+    mix_preempt     = 1'b1;
+    order_idle_port = 1'b0;
+    reg_write(ADDR_FRAME_PORT_LIMIT, ORDER_LIMIT);
+    expect_reg(ADDR_FRAME_PORT_LIMIT, ORDER_LIMIT, "FRAME_PORT_LIMIT");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line_sending[p] = 1'b0;
+      line_channel[p] = 2 * p + 1;
+      line_held[p]    = 0;
+      line_next[p]    = 0;
+      line_started[p] = 0;
+    end
+    line_words = 0;
+    line_cuts  = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+
+    // backlog of the busy ports, then one frame for the idle port
+    writes_on = 1'b1;
+    queued    = 0;
+    while (queued < ORDER_FRAMES * ORDER_LIMIT) begin
+      run_steps(100);
+      queued = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) queued += queue_copies[q].size();
+      if (step > WATCHDOG / 2) fail("start order: frames never queued");
+    end
+    order_idle_port = 1'b1;
+    queued = 0;
+    while (queued == 0) begin
+      run_steps(1);
+      queued = 0;
+      for (int k = 0; k < NUM_CLASSES; k++) queued += queue_copies[queue_of(idle_port, k)].size();
+      if (step > WATCHDOG / 2) fail("start order: frame for the idle port never queued");
+    end
+    writes_on = 1'b0;
+    while (!writes_idle() || ready_records.size() != 0 || record_pipe.size() != 0) run_steps(1);
+
+    // the busy ports run until both channels of each have started frames
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = (q / NUM_CLASSES >= ORDER_LIMIT);
+    run_steps(6 * words * MIX_PERIOD);
+    busy = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy += u_dut.u_reader.started_q[2*p] || u_dut.u_reader.started_q[2*p+1];
+    end
+    if (busy != ORDER_LIMIT) fail($sformatf("start order: %0d ports busy before the idle port's job", busy));
+    if (line_cuts == 0) fail("start order: no express frame cut in on a preemptable one");
+
+    // the idle port's job and its first read
+    for (int k = 0; k < NUM_CLASSES; k++) closed[queue_of(idle_port, k)] = 1'b0;
+    waiting  = null;
+    job_step = 0;
+    while (waiting == null) begin
+      run_steps(1);
+      for (int c = 2 * idle_port; c <= 2 * idle_port + 1; c++) begin
+        if (waiting == null && channel_jobs[c].size() != 0) begin
+          waiting  = channel_jobs[c][0];
+          job_step = step;
+        end
+      end
+      if (step > WATCHDOG / 2) fail("start order: the idle port never took a job");
+    end
+    while (waiting.words_seen == 0) begin
+      run_steps(1);
+      if (step - job_step > bound) begin
+        fail($sformatf("start order: the idle port's frame waited more than %0d cycles", bound));
+      end
+    end
+    $display("start order: the idle port's first word came %0d cycles after its job, bound %0d, %0d cuts",
+             step - job_step, bound, line_cuts);
+    drain("start order");
+    for (int p = 0; p <= ORDER_LIMIT; p++) begin
+      if (line_started[p] == 0) fail($sformatf("start order: port %0d started no frame", p));
+    end
     reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
   endtask
 
