@@ -31,6 +31,8 @@ package arn_bm_pkg;
   localparam int TX_CNT_W          = 7;
   localparam int LIMIT_W           = 4;                        // frame port limit
   localparam int PORT_COUNT_W      = $clog2(NUM_PORTS + 1);
+  localparam int EXPRESS_WAIT_BYTES = 512;                     // express a busy port sends in a wait
+  localparam int WAIT_CHARGE_BYTES  = 58;                      // FCS, edit, preamble, gaps and cut
 
   // ---------------------------------------------------------------------------
   // Register reset values

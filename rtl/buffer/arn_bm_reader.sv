@@ -193,8 +193,8 @@ module arn_bm_reader
   //
   // While an idle port waits at the limit, the waiting ports start in the
   // order in which their requests arose, and a busy port starts no
-  // preemptable frame and at most one express frame, so every busy port
-  // becomes idle within two frames and the wait is bounded.
+  // preemptable frame and express frames only within EXPRESS_WAIT_BYTES,
+  // so every busy port becomes idle within a bounded time.
   logic [NUM_PORTS-1:0]    port_busy;
   logic [PORT_COUNT_W-1:0] busy_count;
   logic                    at_limit;
@@ -227,7 +227,6 @@ module arn_bm_reader
   logic                                start_wait_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] first_q;
   logic [NUM_PORTS-1:0]                oldest_q;
-  logic [NUM_PORTS-1:0]                express_allow_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -290,19 +289,38 @@ module arn_bm_reader
     end
   end
 
-  // Express allowance of a busy port. It is spent by an express frame in
-  // progress while a start waits, and given back once the port is idle, or
-  // once no start waits and the express channel has no frame in progress.
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_allow
+  // Express budget of a busy port. Every express frame in progress during a
+  // wait is charged its length and WAIT_CHARGE_BYTES once. The charges are
+  // cleared while the port is idle or no port waits.
+  localparam int SPENT_W = $clog2(EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + WAIT_CHARGE_BYTES + 1);
+
+  logic [SPENT_W-1:0]   express_spent_q [NUM_PORTS];
+  logic [SPENT_W-1:0]   express_spent   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] express_charged_q;
+  logic [NUM_PORTS-1:0] express_allow_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_spent[p] = express_spent_q[p];
+      if (!port_busy[p] || !start_wait_q) begin
+        express_spent[p] = '0;
+      end else if (started_q[2*p] && !express_charged_q[p]) begin
+        express_spent[p] = express_spent_q[p] + SPENT_W'(job[2*p].job.desc.length)
+                         + SPENT_W'(WAIT_CHARGE_BYTES);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_budget
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        express_allow_q[p] <= 1'b1;
+        express_spent_q[p]   <= '0;
+        express_charged_q[p] <= 1'b0;
+        express_allow_q[p]   <= 1'b1;
       end else begin
-        if (start_wait_q && (started_q[2*p] || read_hot_s1[2*p])) begin
-          express_allow_q[p] <= 1'b0;
-        end else if (!port_busy[p] || (!start_wait_q && !started_q[2*p])) begin
-          express_allow_q[p] <= 1'b1;
-        end
+        express_spent_q[p]   <= express_spent[p];
+        express_charged_q[p] <= port_busy[p] && start_wait_q && started_q[2*p];
+        express_allow_q[p]   <= 32'(express_spent[p]) < EXPRESS_WAIT_BYTES;
       end
     end
   end

@@ -48,8 +48,10 @@ module tb_bm;
   localparam int MIX_BROADCAST  = 40;
   // start order case: ORDER_LIMIT ports keep frames of ORDER_BYTES on both
   // channels, and the start of the next port must come within two such
-  // frames on a line of MIX_PERIOD cycles a word (Egress Scheduler, section
-  // 6.2.2), with ORDER_SLACK cycles for the reads and the registered counts
+  // frames and the express budget on a line of MIX_PERIOD cycles a word
+  // (Egress Scheduler, section 6.2.2), with ORDER_SLACK cycles for the reads
+  // and the registered counts
+  localparam int EXPRESS_WAIT   = 512;
   localparam int ORDER_LIMIT    = 5;
   localparam int ORDER_BYTES    = 1500;
   localparam int ORDER_FRAMES   = 24;
@@ -1900,7 +1902,8 @@ module tb_bm;
   // with FRAME_PORT_LIMIT at ORDER_LIMIT, so every one of them is busy and
   // has a next frame ready on its other channel whenever one ends. Then one
   // frame for port ORDER_LIMIT, which is idle, reaches the reader. Its first
-  // read must come within the line time of two frames of the busy ports.
+  // read must come within the line time of two frames of the busy ports and
+  // the express budget.
   task automatic run_start_order();
     int    idle_port;
     int    queued;
@@ -1911,7 +1914,7 @@ module tb_bm;
     copy_c waiting;
     idle_port = ORDER_LIMIT;
     words     = (ORDER_BYTES + 10 + WORD_BYTES - 1) / WORD_BYTES;
-    bound     = 2 * (words + 1) * MIX_PERIOD + ORDER_SLACK;
+    bound     = (2 * (words + 1) + EXPRESS_WAIT / WORD_BYTES) * MIX_PERIOD + ORDER_SLACK;
     mode = MODE_START_ORDER;
     default_controls();
     discard_percent = 0;
