@@ -753,8 +753,9 @@ package arn_tb_limits_tests_pkg;
     localparam longint CYCLE_NS      = 7_000;
     localparam longint OPEN_NS       = 3_000;
     localparam longint TRAFFIC_PS    = 40_000_000;
-    // LATENCY_SPREAD for frames of up to 1,518 bytes on every port, from the
-    // reset values of eleven and twelve ports less 6,144 ns of frame start
+    // LATENCY_SPREAD with a frame start wait of one 1,518-byte frame. This
+    // is below the value that the frame start bound allows for frames of
+    // that length, which leaves the 3-us windows no room for such a frame.
     localparam int     SPREAD_1518_NS = (NUM_PORTS == 11) ? 1_282 : 1_286;
 
     arn_frame last_gated;

@@ -45,7 +45,8 @@ package arn_sch_pkg;
   // ---------------------------------------------------------------------------
   // Greatest latency from the open time to the pins, in ps, less MIN_LATENCY
   // at reset. The arbitration terms grow with the port count, and from
-  // eleven ports on a frame start can wait for FRAME_PORT_LIMIT busy ports.
+  // eleven ports on a frame start can wait for a busy port to send the rest
+  // of its preemptable frame and the express frames that cut into it.
   localparam int     PORT_LIMIT_RESET  = 10;                   // FRAME_PORT_LIMIT of the reader
   localparam int     START_WORDS       = 4;                    // TX_THRESHOLD of the MAC
   localparam int     FILL_SHARE        = 32;                   // reader cycles per fill pick
@@ -53,6 +54,10 @@ package arn_sch_pkg;
   localparam longint PICK_GREATEST_PS  = 65_300;               // request edge to the pins
   localparam longint LINE_MODEL_PS     = 5_600;
   localparam longint CELL_LINE_PS      = 25_600;               // one cell on the line
+  localparam longint BYTE_LINE_PS      = 800;
+  localparam int     CUT_BYTES         = 44;                   // preamble, gap and the cut
+  localparam int     EXPRESS_WAIT_BYTES = 512;                 // express budget of the reader
+  localparam int     START_OPEN_CYCLES = 2;                    // last read to an open start
   localparam int     LATENCY_RESET_NS  = 56;
 
   function automatic int spread_reset_ns();
@@ -61,6 +66,7 @@ package arn_sch_pkg;
     int     fill;
     int     cycles;
     int     cells;
+    int     cut_frame;
     longint start_ps;
     longint total_ps;
     rivals   = ((NUM_CHANNELS < 2 * PORT_LIMIT_RESET + 1) ? NUM_CHANNELS
@@ -75,8 +81,10 @@ package arn_sch_pkg;
     cycles   = PICK_CYCLES + 2 * NUM_DEST + reads + fill;
     start_ps = 0;
     if (NUM_PORTS - 1 >= PORT_LIMIT_RESET) begin
-      cells    = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;
-      start_ps = longint'(cells) * CELL_LINE_PS;
+      cells     = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;
+      cut_frame = EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + CUT_BYTES;
+      start_ps  = longint'(cut_frame) * BYTE_LINE_PS + longint'(cells) * CELL_LINE_PS;
+      cycles    = cycles + START_OPEN_CYCLES;
     end
     total_ps = longint'(cycles) * 1_000_000 / 450 + PICK_GREATEST_PS + LINE_MODEL_PS + start_ps;
     return int'((total_ps + 999) / 1000) - LATENCY_RESET_NS;
