@@ -57,7 +57,7 @@ package arn_sch_pkg;
   localparam longint BYTE_LINE_PS      = 800;
   localparam int     CUT_BYTES         = 44;                   // preamble, gap and the cut
   localparam int     EXPRESS_WAIT_BYTES = 512;                 // express budget of the reader
-  localparam int     START_OPEN_CYCLES = 2;                    // last read to an open start
+  localparam int     START_OPEN_CYCLES = 5;                    // last read to the second start
   localparam int     LATENCY_RESET_NS  = 56;
 
   function automatic int spread_reset_ns();
