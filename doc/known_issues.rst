@@ -503,7 +503,8 @@ not fixed.
   ``FRAME_PORT_LIMIT`` ports are busy. The busy count is registered, so
   the cycle after such a start admits no other one in every build, and a
   frame held at the pins by a closed gate keeps its port busy. The unit
-  case ``overload`` runs on the eight-port build with a scaled line.
+  phases ``overload`` and ``start order`` run on the eight-port build with
+  a scaled line and a lowered limit.
 * The reader's service bound (Arnhem-TSN Buffer Manager, section 5.1) is
   derived for ``TX_THRESHOLD`` of 4 or more. The MAC accepts 1 to 3, with
   which a frame at the pins has fewer words in hand than the derivation
@@ -570,14 +571,20 @@ not fixed.
   against its port budget, not as one path.
 * A frame that arrives with an R-tag keeps its received number and is never
   renumbered by a sequence generator.
-* A port is busy while either channel has a frame in progress, and a busy
-  port starts the frame of its other channel at any time. A port whose two
-  channels both hold frames can therefore stay busy from frame to frame,
-  and while ``FRAME_PORT_LIMIT`` such ports are busy no idle port starts a
-  frame. No bound on that wait is specified. In ``flood_limit_low`` (limit 1,
-  seed 1, counted every 16 cycles) two ports had sent four flood copies when
-  24 of the 1,051 had left, and another only when 503 had. The test checks
-  only that every port sends four copies by the end of the flood.
+* While a port waits for a frame start, a busy port starts express frames
+  only within its budget of 512 bytes (Arnhem-TSN Buffer Manager, section
+  5.2). An express frame of a port busy with a preemptable frame that finds
+  the budget spent waits until its port is idle or no port waits, so the
+  express residence target does not hold for it. Only builds in which more
+  ports than ``FRAME_PORT_LIMIT`` have frames reach this, which at reset
+  are the eleven- and twelve-port builds. No test sends express frames of
+  more than the budget to a busy port during a wait.
+* The reader's bound checker asserts the frame start limit but not the
+  start order, the waits or the express budget, because the bind of the
+  checker gives it no view of them. The unit phase ``start order`` checks
+  their effect on the wait.
+* ``flood_limit_low`` checks only that every port sends four copies by the
+  end of the flood, not how long a start waits at a limit of 1.
 
 4.5 Queue manager and scheduler
 -------------------------------
@@ -662,12 +669,18 @@ not fixed.
   no carry reaches seconds bits 47 to 32.
 * The open time uses a 3 ns bound on the core period. Rate changes of the
   time base are not tested with the gate engine.
-* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 7,426 and
-  7,430 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
-  ports to read frames of 9,216 bytes (Egress Scheduler, section 6.2.3). At
-  reset every gate window of those builds therefore loses about 7.46 us,
-  and a shorter window carries no frame until software lowers the spread
-  for the longest frame its ports send. The wait itself is not shortened.
+* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 15,254 and
+  15,259 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
+  ports to send the rest of a preemptable frame of 9,216 bytes and the
+  express frames that cut into it (Egress Scheduler, sections 6.2.2 and
+  6.2.3). At reset every gate window of those builds therefore loses about
+  15.3 us, and a shorter window carries no frame until software lowers the
+  spread for the longest frame its ports send, to 2,956 ns at twelve ports
+  for frames of up to 1,518 bytes. The wait itself is not shortened.
+* The scheduler latency probe of the top-level testbench bounds the frame
+  start wait in the eleven- and twelve-port builds by the read of one frame
+  of 9,216 bytes (7,168 ns), which is below the bound of Egress Scheduler
+  section 6.2.2, so there it can report a start that the bound allows.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
 * The scheduler meets the core clock by only 36 ps on register paths, on
@@ -760,10 +773,12 @@ not fixed.
   cycles of margin. ``meter_colour_modes`` runs its meters at rates of 0, so
   refills and coupling are left to ``psfp_meter_rates``.
   ``gate_close_load`` sends frames of at most 1,518 bytes on every port and
-  lowers ``LATENCY_SPREAD`` to 1,286 ns for them, as Egress Scheduler
-  section 6.2.3 allows, so no closing gate is run with the twelve-port reset
-  value. It allows losses on every port of its twelve-port load as long as
-  each is counted.
+  lowers ``LATENCY_SPREAD`` to 1,286 ns for them (1,282 ns at eleven ports),
+  below the 2,956 ns (2,952 ns) that Egress Scheduler section 6.2.3 allows,
+  because its windows of 3 us leave no room for a frame at that value. Its
+  closes are therefore not covered by the frame start bound, and no closing
+  gate is run with the twelve-port reset value. It allows losses on every
+  port of its twelve-port load as long as each is counted.
 * A mutant row is built with Verilator only, so a row that slang refuses
   counts as built (one such row was removed from the table). No mutant row
   names a single case, because no unit testbench selects one, and a row

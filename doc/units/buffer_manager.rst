@@ -442,7 +442,7 @@ eligible in a cycle when all of the following hold:
 * ``pending + e + 1 < tx_free`` held for the channel in the previous cycle, with ``tx_free`` registered,
 * the cycle is not the idle cycle described below,
 * for the last cell of a multicast copy, or for a discard, a release credit is free,
-* for the first cell of a frame on a port channel, the port is busy or a frame start is open (section 5.1).
+* for the first cell of a frame on a port channel, the start rules of sections 5.1 and 5.2 let it start.
 
 ``tx_free`` is registered at the input, and ``pending`` counts the words that
 the editor owes the channel for the cells already read and has not yet
@@ -515,7 +515,7 @@ has been eligible for 31 cycles since either was last served, so they get
 at least one read in every 32 cycles while one of their channels is
 eligible. This is the fill share. With every transmit
 FIFO drained a word a cycle and 4,000-byte copies with random edits waiting
-for every port channel, the 16 port channels read 574 to 631 words each in
+for every port channel, the 16 port channels read 576 to 630 words each in
 10,000 cycles (``make unit-bm-tie_turns``). The ranks and room values are
 compared pairwise and the order is registered, so a choice ranks the
 channels by the ranks, values and turn of the previous cycle, while the
@@ -545,7 +545,8 @@ cell of a frame on a port that is not busy is read only while a frame start
 is open. The start is open in a cycle when fewer than ``FRAME_PORT_LIMIT``
 ports were busy in the previous cycle and no frame started on an idle port
 in that cycle. A port that is already busy starts the frame of its other
-channel at any time, because both channels share one line.
+channel without an open start, because both channels share one line, but
+only as section 5.2 allows while another port waits.
 ``FRAME_PORT_LIMIT`` is 10 at reset and never more, because a larger value
 written is stored as 10 (section 8), so at most ten ports are busy in any
 build.
@@ -658,6 +659,50 @@ bytes             port at line rate   rate           limit          per port
 
 The worst frame sizes are those whose stored length exceeds a multiple of 32
 bytes by one, such as 69 bytes. Up to ten ports every size runs at line rate.
+
+5.2 Start order
+---------------
+
+An idle port requests a start while one of its channels holds a job that
+is not a discard and passes the room test. A request waits when it is made,
+or still held, in a cycle in which ``FRAME_PORT_LIMIT`` ports are busy, and
+it stops waiting when the port starts a frame or withdraws the request.
+Waiting ports start in the order in which their requests were made, and
+requests of the same cycle in port order. While any port waits, only the
+oldest waiting port may take an open start, and the other idle ports do not
+start. The waits and the order are registered, so they follow a start or a
+new request one cycle late.
+
+While any port waits, a busy port starts no preemptable frame, and it starts
+an express frame only while its express budget is left. During a wait every
+express frame of a busy port that is in progress is charged once, with its
+stored length and 58 bytes (``WAIT_CHARGE_BYTES``) for its FCS, up to 10
+bytes that an edit adds, its preamble and gap, and the check word, gap and
+resume preamble of the cut it makes in a preemptable frame. An express
+frame may start while the charges of its port are below 512 bytes
+(``EXPRESS_WAIT_BYTES``). The charges are cleared while the port is idle and
+while no port waits. The bound of the wait that follows is derived in
+Arnhem-TSN Egress Scheduler, section 6.2.2.
+
+An express frame on a port that is busy with a preemptable frame therefore
+starts without waiting unless a port waits and express frames of its own
+port have already been charged 512 bytes or more during that wait, as one
+frame of 458 bytes or more, or five of 64 bytes, do. It then waits until
+its port is idle, which takes at most the rest of the preemptable frame, or
+until no port waits, and it then starts as any frame of an idle port. With
+no more than ``FRAME_PORT_LIMIT`` ports that have frames, which covers every
+build of up to ten ports at reset, no port waits.
+
+The unit test holds the limit at 5 and keeps frames of 1,500 bytes on both
+channels of ports 0 to 4, whose lines take a word every 8 cycles and let
+express frames preempt, so that every one of them has its next frame ready
+whenever one ends. Port 5, which is idle, then takes one frame. Its first
+word must be read within the line time of two frames of 48 words and their
+gaps and of the 512 bytes of the express budget, plus 100 cycles for the
+reads and the registered counts, 1,012 cycles in all. The word came 643
+cycles after the job with seeds 1, 2 and 3 (``make unit-bm``, phase ``start
+order``). The reader without the start order took 7,414 cycles with seed 1,
+when the busy ports ran out of frames, and failed the phase.
 
 6 Initialisation
 ================

@@ -572,12 +572,33 @@ the reads fall behind the busy lines, and each takes at most one cycle in
 11.52 for every such line (Buffer Manager, section 5.1).
 
 A frame start on an idle port also waits while ``FRAME_PORT_LIMIT`` (10)
-other ports are busy, until one of them has read the last cell of its frame.
-This can happen only in builds of eleven ports or more, where an idle port
-has at least ten others. That wait is bounded only by the longest frame, at
-``(ceil((L - 4) / 32) - 8) x 25.6`` ns for frames of ``L`` bytes, which is
-7,168 ns for frames of 9,216 bytes. A run of bank conflicts longer than one
-cycle a read is not bounded here.
+other ports are busy. This can happen only in builds of eleven ports or
+more, where an idle port has at least ten others. Waiting ports start in the
+order of their requests, and while one waits a busy port starts no
+preemptable frame and starts express frames only within a budget of 512
+bytes (Buffer Manager, section 5.2). A port that is busy when the wait
+begins is therefore idle again once it has sent the rest of its preemptable
+frame and the express frames that are in progress or start during the wait.
+For frames of ``L`` bytes the express frames take less than ``(512 + L +
+44) x 0.8`` ns, because each one takes its length and 44 bytes for its
+preamble and gap and the check word, gap and resume preamble of the cut,
+and the last one starts below the budget. The last cell of the preemptable
+frame is read ``(ceil((L - 4) / 32) - 8) x 25.6`` ns after the express
+frames have left. The registered busy count opens the start 2 cycles after
+that read, and the order, registered from the waits of the cycle before,
+passes to the next waiting port 3 cycles after a start, so a second start
+can follow 5 cycles after the read. The same holds for a port that has an express frame and
+no preemptable frame in progress. In a twelve-port build at most one
+waiting port is ahead, and the ten ports that are busy when the wait begins
+all become idle within this time, so the first two of them give both
+starts. The wait is therefore at most
+
+``(512 + L + 44) x 0.8 + (ceil((L - 4) / 32) - 8) x 25.6`` ns plus 5 cycles,
+
+which is 14,996.7 ns for frames of 9,216 bytes and 2,694.3 ns for frames of
+1,518 bytes. With ``FRAME_PORT_LIMIT`` lowered to ``n``, a start waits for
+at most ``ceil((NUM_PORTS - n) / n)`` such terms. A run of bank conflicts
+longer than one cycle a read is not bounded here.
 
 6.2.3 Register values
 ^^^^^^^^^^^^^^^^^^^^^
@@ -608,26 +629,28 @@ of LATENCY_SPREAD. The read arbitration is ``4 x (k + 1) - 7`` cycles plus the
 fill share, and the frame start limit is taken for frames of 9,216 bytes on
 the other ports.
 
-====== =========== ============= ============= ============ ========== ==========
-Ports  Dequeue     Competitors   Read          Frame start  Greatest   Reset of
-       arbitration ``k``         arbitration   limit        latency    SPREAD
-====== =========== ============= ============= ============ ========== ==========
-4      10 cycles   8             33 cycles     none         170.9 ns   115 ns
-5      12 cycles   10            41 cycles     none         193.1 ns   138 ns
-6      14 cycles   12            49 cycles     none         215.4 ns   160 ns
-7      16 cycles   14            57 cycles     none         237.6 ns   182 ns
-8      18 cycles   16            67 cycles     none         264.2 ns   209 ns
-9      20 cycles   18            75 cycles     none         286.4 ns   231 ns
-10     22 cycles   20            83 cycles     none         308.6 ns   253 ns
-11     24 cycles   20            83 cycles     7,168 ns     7,481.1 ns 7,426 ns
-12     26 cycles   20            83 cycles     7,168 ns     7,485.5 ns 7,430 ns
-====== =========== ============= ============= ============ ========== ==========
+====== =========== ============= ============= ============ ============ ==========
+Ports  Dequeue     Competitors   Read          Frame start  Greatest     Reset of
+       arbitration ``k``         arbitration   limit        latency      SPREAD
+====== =========== ============= ============= ============ ============ ==========
+4      10 cycles   8             33 cycles     none         170.9 ns     115 ns
+5      12 cycles   10            41 cycles     none         193.1 ns     138 ns
+6      14 cycles   12            49 cycles     none         215.4 ns     160 ns
+7      16 cycles   14            57 cycles     none         237.6 ns     182 ns
+8      18 cycles   16            67 cycles     none         264.2 ns     209 ns
+9      20 cycles   18            75 cycles     none         286.4 ns     231 ns
+10     22 cycles   20            83 cycles     none         308.6 ns     253 ns
+11     24 cycles   20            83 cycles     14,996.7 ns  15,309.8 ns  15,254 ns
+12     26 cycles   20            83 cycles     14,996.7 ns  15,314.3 ns  15,259 ns
+====== =========== ============= ============= ============ ============ ==========
 
 At reset a window of the default build therefore loses 242 ns, and one of
-the twelve-port build 7,463 ns. Where no port sends frames longer than ``L``
-bytes, software may lower LATENCY_SPREAD of an eleven- or twelve-port build
-by the frame start limit for 9,216 bytes less that for ``L`` bytes (to 1,286
-ns at twelve ports for frames of up to 1,518 bytes). With
+the twelve-port build 15,292 ns. Where no port sends frames longer than
+``L`` bytes, software may set LATENCY_SPREAD of an eleven- or twelve-port
+build to the value derived with the frame start limit for ``L`` bytes. For
+frames of up to 1,518 bytes that limit is 2,694.3 ns, the greatest latency
+3,007.4 ns at eleven ports and 3,011.9 ns at twelve, and LATENCY_SPREAD
+2,952 ns and 2,956 ns. With
 ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth rank with
 the channels that only fill and wait for the fill share, so the greatest
 latency is not bounded here. A lower ``TX_THRESHOLD`` makes long frames
