@@ -575,10 +575,28 @@ not fixed.
   only within its budget of 512 bytes (Arnhem-TSN Buffer Manager, section
   5.2). An express frame of a port busy with a preemptable frame that finds
   the budget spent waits until its port is idle or no port waits, so the
-  express residence target does not hold for it. Only builds in which more
-  ports than ``FRAME_PORT_LIMIT`` have frames reach this, which at reset
-  are the eleven- and twelve-port builds. No test sends express frames of
-  more than the budget to a busy port during a wait.
+  express residence target does not hold for it. One express frame of 458
+  bytes or more spends the budget, so a 64-byte express frame that follows
+  a 1,518-byte one to a port busy with a 9,216-byte preemptable frame can
+  wait for several microseconds. Only builds in which more ports than
+  ``FRAME_PORT_LIMIT`` have frames reach this, which at reset are the
+  eleven- and twelve-port builds. No test sends express frames of more
+  than the budget to a busy port during a wait.
+* A preemptable frame suspended by the guard hold or the list hold is not
+  drained and keeps its port busy until its class opens again, which the
+  gate list sets and the bound of Egress Scheduler section 6.2.2 does not
+  count. While ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on
+  an idle port waits for the hold, and an express frame of a held port
+  that finds its budget spent waits with it, so both can start after the
+  close of their gate. No test holds ten ports' preemptable frames while
+  another port waits.
+* An express frame to a port whose preemptable frame is read in full but
+  still on its line is a start on an idle port, so while a start waits it
+  waits in the start order behind the older waiting ports and misses the
+  express residence target. Counting such a port as busy would let its
+  express frame start, but the port's reads can then exceed
+  ``FRAME_PORT_LIMIT`` lines, because the progress report rises after a
+  short frame has been read and other ports may have started meanwhile.
 * The reader's bound checker asserts the frame start limit but not the
   start order, the waits or the express budget, because the bind of the
   checker gives it no view of them. The unit phase ``start order`` checks
@@ -669,13 +687,13 @@ not fixed.
   no carry reaches seconds bits 47 to 32.
 * The open time uses a 3 ns bound on the core period. Rate changes of the
   time base are not tested with the gate engine.
-* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 15,254 and
-  15,259 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
-  ports to send the rest of a preemptable frame of 9,216 bytes and the
-  express frames that cut into it (Egress Scheduler, sections 6.2.2 and
-  6.2.3). At reset every gate window of those builds therefore loses about
-  15.3 us, and a shorter window carries no frame until software lowers the
-  spread for the longest frame its ports send, to 2,956 ns at twelve ports
+* At eleven and twelve ports ``LATENCY_SPREAD`` resets to 16,342 and
+  16,347 ns, because a frame start can wait for ``FRAME_PORT_LIMIT`` busy
+  ports to send the words left in their FIFOs, the express frames that cut
+  into their preemptable frames and the rest of a preemptable frame of
+  9,216 bytes (Egress Scheduler, sections 6.2.2 and 6.2.3). At reset every
+  gate window of those builds therefore loses about 16.4 us, and a shorter window carries no frame until software lowers the
+  spread for the longest frame its ports send, to 4,044 ns at twelve ports
   for frames of up to 1,518 bytes. The wait itself is not shortened.
 * The scheduler latency probe of the top-level testbench bounds the frame
   start wait in the eleven- and twelve-port builds by the read of one frame
@@ -774,7 +792,7 @@ not fixed.
   refills and coupling are left to ``psfp_meter_rates``.
   ``gate_close_load`` sends frames of at most 1,518 bytes on every port and
   lowers ``LATENCY_SPREAD`` to 1,286 ns for them (1,282 ns at eleven ports),
-  below the 2,956 ns (2,952 ns) that Egress Scheduler section 6.2.3 allows,
+  below the 4,044 ns (4,040 ns) that Egress Scheduler section 6.2.3 allows,
   because its windows of 3 us leave no room for a frame at that value. Its
   closes are therefore not covered by the frame start bound, and no closing
   gate is run with the twelve-port reset value. It allows losses on every

@@ -571,34 +571,38 @@ first. They are not counted in the figures below. They are needed only when
 the reads fall behind the busy lines, and each takes at most one cycle in
 11.52 for every such line (Buffer Manager, section 5.1).
 
-A frame start on an idle port also waits while ``FRAME_PORT_LIMIT`` (10)
-other ports are busy. This can happen only in builds of eleven ports or
-more, where an idle port has at least ten others. Waiting ports start in the
-order of their requests, and while one waits a busy port starts no
-preemptable frame and starts express frames only within a budget of 512
-bytes (Buffer Manager, section 5.2). A port that is busy when the wait
-begins is therefore idle again once it has sent the rest of its preemptable
-frame and the express frames that are in progress or start during the wait.
-For frames of ``L`` bytes the express frames take less than ``(512 + L +
-44) x 0.8`` ns, because each one takes its length and 44 bytes for its
-preamble and gap and the check word, gap and resume preamble of the cut,
-and the last one starts below the budget. The last cell of the preemptable
-frame is read ``(ceil((L - 4) / 32) - 8) x 25.6`` ns after the express
-frames have left. The registered busy count opens the start 2 cycles after
-that read, and the order, registered from the waits of the cycle before,
-passes to the next waiting port 3 cycles after a start, so a second start
-can follow 5 cycles after the read. The same holds for a port that has an express frame and
-no preemptable frame in progress. In a twelve-port build at most one
-waiting port is ahead, and the ten ports that are busy when the wait begins
-all become idle within this time, so the first two of them give both
-starts. The wait is therefore at most
+A frame start on an idle port also waits while ``FRAME_PORT_LIMIT`` other
+ports are busy. At the reset limit of 10 this can happen only in builds of
+eleven ports or more. Waiting ports start in the order of their requests,
+and while one waits a busy port starts no preemptable frame and starts
+express frames only within a budget of 512 bytes (Buffer Manager, section
+5.2). A port that is busy when the wait begins is therefore idle again once
+its line has sent, in this order, the words of frames read in full before
+the wait that are still in its transmit FIFOs and MAC merge queue, the
+express frames that are in progress or start during the wait, and the rest
+of its preemptable frame. The first are at most 41 words (16 in the express
+FIFO, 16 in the preemptable FIFO and 9 in the queue), 1,360 bytes with the
+24 bytes of FCS, preamble and gaps of each of the two frames. For frames of
+``L`` bytes the express frames take less than ``(512 + L + 44) x 0.8`` ns,
+because each one takes its length and 44 bytes for its preamble and gap and
+the check word, gap and resume preamble of the cut, and the last one starts
+below the budget. The last cell of the preemptable frame is read
+``(ceil((L - 4) / 32) - 8) x 25.6`` ns after the line is free for it. The
+registered busy count opens the start 2 cycles after that read, and the
+order, registered from the waits of the cycle before, passes to the next
+waiting port 3 cycles after a start, so a second start can follow 5 cycles
+after the read. The same holds for a port that has no preemptable frame in
+progress. In a twelve-port build at most one waiting port is ahead, and the
+ten ports that are busy when the wait begins all become idle within this
+time, so the first two of them give both starts. The wait is therefore at
+most
 
-``(512 + L + 44) x 0.8 + (ceil((L - 4) / 32) - 8) x 25.6`` ns plus 5 cycles,
+``(1,360 + 512 + L + 44) x 0.8 + (ceil((L - 4) / 32) - 8) x 25.6`` ns plus 5 cycles,
 
-which is 14,996.7 ns for frames of 9,216 bytes and 2,694.3 ns for frames of
-1,518 bytes. With ``FRAME_PORT_LIMIT`` lowered to ``n``, a start waits for
-at most ``ceil((NUM_PORTS - n) / n)`` such terms. A run of bank conflicts
-longer than one cycle a read is not bounded here.
+which is 16,084.7 ns for frames of 9,216 bytes and 3,782.3 ns for frames of
+1,518 bytes. With ``FRAME_PORT_LIMIT`` at ``n`` below ``NUM_PORTS``, a start
+waits for at most ``ceil((NUM_PORTS - n) / n)`` such terms. A run of bank
+conflicts longer than one cycle a read is not bounded here.
 
 6.2.3 Register values
 ^^^^^^^^^^^^^^^^^^^^^
@@ -640,17 +644,22 @@ Ports  Dequeue     Competitors   Read          Frame start  Greatest     Reset o
 8      18 cycles   16            67 cycles     none         264.2 ns     209 ns
 9      20 cycles   18            75 cycles     none         286.4 ns     231 ns
 10     22 cycles   20            83 cycles     none         308.6 ns     253 ns
-11     24 cycles   20            83 cycles     14,996.7 ns  15,309.8 ns  15,254 ns
-12     26 cycles   20            83 cycles     14,996.7 ns  15,314.3 ns  15,259 ns
+11     24 cycles   20            83 cycles     16,084.7 ns  16,397.8 ns  16,342 ns
+12     26 cycles   20            83 cycles     16,084.7 ns  16,402.3 ns  16,347 ns
 ====== =========== ============= ============= ============ ============ ==========
 
 At reset a window of the default build therefore loses 242 ns, and one of
-the twelve-port build 15,292 ns. Where no port sends frames longer than
+the twelve-port build 16,380 ns. Where no port sends frames longer than
 ``L`` bytes, software may set LATENCY_SPREAD of an eleven- or twelve-port
 build to the value derived with the frame start limit for ``L`` bytes. For
-frames of up to 1,518 bytes that limit is 2,694.3 ns, the greatest latency
-3,007.4 ns at eleven ports and 3,011.9 ns at twelve, and LATENCY_SPREAD
-2,952 ns and 2,956 ns. With
+frames of up to 1,518 bytes that limit is 3,782.3 ns, the greatest latency
+4,095.4 ns at eleven ports and 4,099.9 ns at twelve, and LATENCY_SPREAD
+4,040 ns and 4,044 ns. The reset values hold one frame start term in builds
+of eleven and twelve ports and none in smaller builds. Software that writes
+``FRAME_PORT_LIMIT`` below its reset value must add to LATENCY_SPREAD the
+terms that section 6.2.2 then counts beyond those, for example 7 terms of
+3,782.3 ns at a limit of 1 in the default build for frames of up to 1,518
+bytes. With
 ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth rank with
 the channels that only fill and wait for the fill share, so the greatest
 latency is not bounded here. A lower ``TX_THRESHOLD`` makes long frames

@@ -45,8 +45,9 @@ package arn_sch_pkg;
   // ---------------------------------------------------------------------------
   // Greatest latency from the open time to the pins, in ps, less MIN_LATENCY
   // at reset. The arbitration terms grow with the port count, and from
-  // eleven ports on a frame start can wait for a busy port to send the rest
-  // of its preemptable frame and the express frames that cut into it.
+  // eleven ports on a frame start can wait for a busy port to send the words
+  // left in its FIFOs, the express frames that cut into its preemptable frame
+  // and the rest of that frame.
   localparam int     PORT_LIMIT_RESET  = 10;                   // FRAME_PORT_LIMIT of the reader
   localparam int     START_WORDS       = 4;                    // TX_THRESHOLD of the MAC
   localparam int     FILL_SHARE        = 32;                   // reader cycles per fill pick
@@ -56,6 +57,7 @@ package arn_sch_pkg;
   localparam longint CELL_LINE_PS      = 25_600;               // one cell on the line
   localparam longint BYTE_LINE_PS      = 800;
   localparam int     CUT_BYTES         = 44;                   // preamble, gap and the cut
+  localparam int     TAIL_BYTES        = 1_360;                // 41 FIFO words of two frames
   localparam int     EXPRESS_WAIT_BYTES = 512;                 // express budget of the reader
   localparam int     START_OPEN_CYCLES = 5;                    // last read to the second start
   localparam int     LATENCY_RESET_NS  = 56;
@@ -82,7 +84,7 @@ package arn_sch_pkg;
     start_ps = 0;
     if (NUM_PORTS - 1 >= PORT_LIMIT_RESET) begin
       cells     = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;
-      cut_frame = EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + CUT_BYTES;
+      cut_frame = TAIL_BYTES + EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + CUT_BYTES;
       start_ps  = longint'(cut_frame) * BYTE_LINE_PS + longint'(cells) * CELL_LINE_PS;
       cycles    = cycles + START_OPEN_CYCLES;
     end

@@ -919,8 +919,8 @@ module tb_sched;
       8:       return 209;
       9:       return 231;
       10:      return 253;
-      11:      return 15254;
-      default: return 15259;
+      11:      return 16342;
+      default: return 16347;
     endcase
   endfunction
 
