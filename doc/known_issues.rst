@@ -585,7 +585,8 @@ not fixed.
 * A preemptable frame suspended by the guard hold or the list hold is not
   drained and keeps its port busy until its class opens again, which the
   gate list sets and the bound of Egress Scheduler section 6.2.2 does not
-  count. While ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on
+  count. A port whose ``TX_ENABLE`` is clear with a frame started in the
+  reader stays busy in the same way until it is set again. While ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on
   an idle port waits for the hold, and an express frame of a held port
   that finds its budget spent waits with it, so both can start after the
   close of their gate. No test holds ten ports' preemptable frames while
