@@ -190,7 +190,9 @@ FIFO as seen from the core, less the words already in flight. The reader
 ranks the channels whose frame is at the pins by the words they hold, and for
 a preemptable channel it takes that state from the port's progress report to
 the scheduler (``mac_bm_pmac_busy``), because the MAC merge queue takes words
-from the FIFO before the frame starts. The editor is a
+from the FIFO before the frame starts. For the same reason the port reports
+whether its preemptable FIFO and queue hold five words or more together
+(``mac_bm_pmac_reserve``), and a preemptable line that does is never urgent. The editor is a
 fixed-latency pipeline and writes each output word into the channel's FIFO
 with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 ``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit

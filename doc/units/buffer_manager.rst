@@ -491,15 +491,25 @@ frame is preempted. The report lags the pins by up to 64 ns, which the words
 in the MAC merge queue cover. The buffer manager takes the report of every
 port on ``mac_bm_pmac_busy``.
 
+For the same reason the FIFO of a preemptable channel at the pins stays short
+while the MAC merge queue fills, so its words held do not show what its line
+has left. Such a channel is urgent only while ``mac_bm_pmac_reserve`` of its
+port is low, which is while its FIFO and the MAC merge queue hold fewer than
+five words together (Arnhem-TSN Port MAC, section 3.1). Otherwise a short
+channel is taken as short, so frame starts on every port go ahead of
+preemptable lines whose queues are still filling.
+
 Every port channel has one of four ranks, given in the following table from
 the highest. The threshold values are constants of the reader.
 
 =========== ================================================= ======================================
 Rank        Channel                                           Words held
 =========== ================================================= ======================================
-Urgent      frame at the pins and not yet read in full        fewer than 4 (``LINE_URGENT_WORDS``)
+Urgent      frame at the pins and not yet read in full,       fewer than 4 (``LINE_URGENT_WORDS``)
+            for a preemptable channel with
+            ``mac_bm_pmac_reserve`` low
 Start       frame not at the pins, fewer than 4 words issued  fewer than 4 (``START_WORDS``)
-Short       frame at the pins and not yet read in full        4 to 7 (``LINE_LOW_WORDS`` is 8)
+Short       frame at the pins and not yet read in full        fewer than 8 (``LINE_LOW_WORDS``)
 Fill        any other                                         any
 =========== ================================================= ======================================
 

@@ -340,8 +340,14 @@ The editor writes ``tx_word_t`` words with ``edit_mac_valid[ch]`` on the shared
 ``edit_mac_word`` bus, without backpressure. ``mac_bm_tx_free[ch]`` is the
 free count of the channel's FIFO as the core sees it. It does not include a
 write made in the same cycle, and the buffer manager must never write into a
-full FIFO. The following conditions are assumed and are not checked by the
-MAC beyond its assertions.
+full FIFO. The MAC merge queue takes the words of the preemptable FIFO ahead
+of the line (section 3.5.4), so that free count does not show the words left
+for the line. ``mac_bm_pmac_reserve`` is high while the preemptable FIFO, as
+its read side counts it, and the queue hold at least five words together. It
+is registered in the port domain and crosses into the core in two stages, so
+it lags by less than one word time. The buffer manager ranks the preemptable
+line by it (Arnhem-TSN Buffer Manager, section 5). The following conditions
+are assumed and are not checked by the MAC beyond its assertions.
 
 * Every frame holds at least 60 bytes. No padding is added.
 * Once a frame has been started, the core delivers at least one word every

@@ -21,6 +21,7 @@ module arn_bm_reader
   input  logic        [NUM_CHANNELS-1:0]         edit_bm_tx_write,
   input  logic        [LIMIT_W-1:0]              regs_rd_frame_limit,
   input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_busy,
+  input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_reserve,
 
   // data RAM
   input  logic                                   write_ram_valid_s1,
@@ -351,7 +352,9 @@ module arn_bm_reader
   // hold, so a word that has left it does not show that the frame is at the
   // pins. Its line also needs the port's progress report, which is busy from
   // the first byte of a preemptable frame at the pins to its last, also while
-  // the frame is preempted, and lags the pins by up to 64 ns.
+  // the frame is preempted, and lags the pins by up to 64 ns. For the same
+  // reason a short FIFO does not make a preemptable line urgent while the
+  // port reports five words or more in its FIFO and merge queue together.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
@@ -394,9 +397,13 @@ module arn_bm_reader
     end
   end
 
+  logic [NUM_PORT_CHANNELS-1:0] line_reserve;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_line
-    assign line_at[2*p]   = at_pins_q[2*p];
-    assign line_at[2*p+1] = at_pins_q[2*p+1] && mac_bm_pmac_busy[p];
+    assign line_at[2*p]        = at_pins_q[2*p];
+    assign line_at[2*p+1]      = at_pins_q[2*p+1] && mac_bm_pmac_busy[p];
+    assign line_reserve[2*p]   = 1'b0;
+    assign line_reserve[2*p+1] = mac_bm_pmac_reserve[p];
   end
 
   // ---------------------------------------------------------------------------
@@ -417,7 +424,7 @@ module arn_bm_reader
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
       logic line;
       line = started_q[c] && line_at[c];
-      if (line && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
+      if (line && !line_reserve[c] && (held[c] < (TX_CNT_W + 1)'(LINE_URGENT_WORDS))) begin
         rank[c] = RANK_LINE_URGENT;
       end else if (!line && (held[c] < (TX_CNT_W + 1)'(START_WORDS))
                    && (!started_q[c] || (frame_words_q[c] < TX_CNT_W'(START_WORDS)))) begin

@@ -47,7 +47,8 @@ module arn_mac_tx
 
   output logic [1:0]                     tx_core_stamp_toggle,
   output logic [1:0]                     tx_core_lane4_toggle,
-  output logic [15:0]                    tx_core_underrun_gray
+  output logic [15:0]                    tx_core_underrun_gray,
+  output logic                           tx_core_pmac_reserve
 );
 
   // ---------------------------------------------------------------------------
@@ -239,6 +240,23 @@ module arn_mac_tx
 
   assign fifo_rd_ready[0] = pop_start || pop_next || express_stray;
   assign fifo_rd_ready[1] = pm_fifo_ready;
+
+  // ---------------------------------------------------------------------------
+  // Preemptable line reserve
+  // ---------------------------------------------------------------------------
+  // The queue takes the preemptable FIFO's words ahead of the line, so the
+  // FIFO level alone does not show what the line has left. The words of both
+  // are compared with the buffer manager's urgent level of four words, plus
+  // one word for the crossing to the core.
+  localparam int RESERVE_WORDS = 5;
+
+  always_ff @(posedge xgmii_clk or negedge joint_rst_n[1]) begin
+    if (!joint_rst_n[1]) begin
+      tx_core_pmac_reserve <= 1'b0;
+    end else begin
+      tx_core_pmac_reserve <= pm_level >= (CW + 1)'(RESERVE_WORDS);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencer state

@@ -41,6 +41,7 @@ module arn_port_mac
   output pmac_ended_t          mac_sch_pmac_ended,
   output logic [1:0]           mac_sch_add_frag_size,
   output logic                 mac_sch_pmac_flush,
+  output logic                 mac_bm_pmac_reserve,
 
   input  reg_req_t             mgmt_mac_req,
   output reg_rsp_t             mac_mgmt_rsp
@@ -382,6 +383,7 @@ module arn_port_mac
   logic [3:0] tx_report_pmac_bytes;
   logic       tx_report_pmac_done;
   logic       tx_report_frag_sent;
+  logic       tx_core_pmac_reserve;
 
   arn_mac_tx #(
     .FIFO_DEPTH  (TX_DEPTH),
@@ -416,7 +418,19 @@ module arn_port_mac
     .xgmii_txc                 (xgmii_txc),
     .tx_core_stamp_toggle      (tx_core_stamp_toggle),
     .tx_core_lane4_toggle      (tx_core_lane4_toggle),
-    .tx_core_underrun_gray     (tx_core_underrun_gray)
+    .tx_core_underrun_gray     (tx_core_underrun_gray),
+    .tx_core_pmac_reserve      (tx_core_pmac_reserve)
+  );
+
+  arn_sync #(
+    .WIDTH       (1),
+    .STAGES      (2),
+    .RESET_VALUE (1'b0)
+  ) u_reserve_sync (
+    .clk   (core_clk),
+    .rst_n (core_rst_n),
+    .d     (tx_core_pmac_reserve),
+    .q     (mac_bm_pmac_reserve)
   );
 
   arn_mm_tx_report u_report (

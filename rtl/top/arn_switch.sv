@@ -136,6 +136,7 @@ module arn_switch
   logic        [NUM_PORTS-1:0]               sch_mac_hold;
   logic        [NUM_PORTS-1:0]               mac_sch_preempt_active;
   logic        [NUM_PORTS-1:0]               mac_sch_pmac_busy;
+  logic        [NUM_PORTS-1:0]               mac_bm_pmac_reserve;
   frame_len_t  [NUM_PORTS-1:0]               mac_sch_pmac_sent;
   pmac_ended_t [NUM_PORTS-1:0]               mac_sch_pmac_ended;
   logic        [NUM_PORTS-1:0][1:0]          mac_sch_add_frag_size;
@@ -223,6 +224,7 @@ module arn_switch
       .mac_sch_pmac_ended     (mac_sch_pmac_ended[p]),
       .mac_sch_add_frag_size  (mac_sch_add_frag_size[p]),
       .mac_sch_pmac_flush     (mac_sch_pmac_flush[p]),
+      .mac_bm_pmac_reserve    (mac_bm_pmac_reserve[p]),
       .mgmt_mac_req           (mgmt_mac_req[p]),
       .mac_mgmt_rsp           (mac_mgmt_rsp[p])
     );
@@ -356,6 +358,7 @@ module arn_switch
     .bm_sch_job_done      (bm_sch_job_done),
     .tx_free              (tx_free),
     .mac_bm_pmac_busy     (mac_sch_pmac_busy),
+    .mac_bm_pmac_reserve  (mac_bm_pmac_reserve),
     .edit_bm_tx_write     (edit_bm_tx_write),
     .bm_edit_valid        (bm_edit_valid),
     .bm_edit_word         (bm_edit_word),

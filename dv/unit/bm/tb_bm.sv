@@ -155,6 +155,7 @@ module tb_bm;
     .bm_sch_job_done   (bm_sch_job_done),
     .tx_free           (tx_free),
     .mac_bm_pmac_busy  (pmac_busy),
+    .mac_bm_pmac_reserve ('0),
     .edit_bm_tx_write  (edit_bm_tx_write),
     .bm_edit_valid     (bm_edit_valid),
     .bm_edit_word      (bm_edit_word),
