@@ -517,9 +517,10 @@ Among the eligible port channels the highest rank is served, and within a
 rank the channel with the largest ``tx_free - pending``. A tie goes to the
 first channel at or after the one that follows the last port channel
 served, wrapping round, so ports whose FIFOs show the same room take turns.
-A start of four words is the reset value of ``TX_THRESHOLD`` (Port MAC,
-section 3.2), so a frame start is held only behind frames at the pins that
-are nearly empty and behind other starts. The start and fill ranks go
+A frame starts with at least four words in hand or with its last word at
+every ``TX_THRESHOLD`` (Port MAC, section 3.2), so a frame start is held
+only behind frames at the pins that are nearly empty and behind other
+starts. The start and fill ranks go
 ahead of the urgent and short ones for one choice when one of their channels
 has been eligible for 31 cycles since either was last served, so they get
 at least one read in every 32 cycles while one of their channels is
@@ -563,8 +564,9 @@ build.
 
 Only a busy port has a frame at the pins that still needs reads, and its
 line drains at most one word in 11.52 cycles at 10 Gb/s. The MAC starts a
-frame with ``TX_THRESHOLD`` words in the FIFO, or with the whole frame. With
-``TX_THRESHOLD`` at 4 or more, a frame of ``W`` words therefore needs at most
+frame, and resumes a preempted one, only with at least four of its words in
+hand or with its last word, whatever ``TX_THRESHOLD`` holds (Port MAC,
+sections 3.2 and 3.5.3). A frame of ``W`` words therefore needs at most
 ``W - 4`` reader cycles after its start, the idle cycle of a tail word
 included, whatever its edit. A frame read in full before it reaches the pins
 may still leave one idle cycle behind. Either is less than one cycle in
