@@ -30,6 +30,13 @@ package arn_tb_start_tests_pkg;
   // First-cut length at addFragSize 0 (section 6.1)
   localparam int          FIRST_CUT_BYTES       = 124;
 
+  // Wait of an express frame for the first cut of a preemptable frame
+  // (sections 3 and 6.1)
+  localparam real         CUT_WAIT_NS           = real'(FIRST_CUT_BYTES + RESET_WIRE_OVERHEAD) * BYTE_NS;
+
+  // Gap and lane alignment between a fragment and the next start
+  localparam real         FOLLOW_GAP_NS         = 16.0 * BYTE_NS;
+
   // The fit product is registered twice after the open time changes
   localparam real         FIT_STAGES_NS         = 2.0 * 2.222222;
 
@@ -246,6 +253,9 @@ package arn_tb_start_tests_pkg;
     // ------------------------------------------------------------------------
     // The express frame of every trial starts in its window within the bound,
     // and a preemptable fragment of the port was on the line at the opening.
+    // MIN_LATENCY + LATENCY_SPREAD holds for a free line, so a frame that
+    // follows a preemptable fragment directly may also have waited for that
+    // fragment's first cut.
     function void judge_trial(int p, int k);
       arn_gate_pin_monitor monitor = pins[p];
       real open_ns  = real'(openings[k]);
@@ -281,6 +291,14 @@ package arn_tb_start_tests_pkg;
       begin
         real start_ns = monitor.span_start_ns[found] - open_ns;
         real margin   = close_ns - monitor.guard_ns - monitor.span_end_ns[found];
+        real bound_ns = start_bound_ns;
+        foreach (monitor.span_start_ns[s]) begin
+          if (monitor.span_class[s] == preempt_class[p] &&
+              monitor.span_end_ns[s] <= monitor.span_start_ns[found] &&
+              monitor.span_end_ns[s] > monitor.span_start_ns[found] - FOLLOW_GAP_NS - 1.0) begin
+            bound_ns = start_bound_ns + CUT_WAIT_NS;
+          end
+        end
         if (margin < least_close_ns) least_close_ns = margin;
         if (start_ns < least_start_ns) least_start_ns = start_ns;
         if (start_ns > worst_start_ns) begin
@@ -288,10 +306,10 @@ package arn_tb_start_tests_pkg;
           worst_port     = p;
           worst_trial    = k;
         end
-        if (start_ns > start_bound_ns + monitor.tolerance_ns) begin
+        if (start_ns > bound_ns + monitor.tolerance_ns) begin
           late_starts++;
           check(0, $sformatf("port %0d trial %0d: express frame starts %0.1f ns after the opening at %0d ns, bound %0.1f ns",
-                             p, k, start_ns, openings[k], start_bound_ns));
+                             p, k, start_ns, openings[k], bound_ns));
         end
       end
     endfunction
@@ -326,9 +344,9 @@ package arn_tb_start_tests_pkg;
               $sformatf("port %0d cut %0d of %0d preemptable frames", p, pins[p].preempted, TRIALS));
       end
 
-      $display("FIGURE gate_start_burst express first byte %0.1f to %0.1f ns after the opening over %0d starts (%0d ports, %0d trials), worst port %0d trial %0d, bound %0.1f ns; preemptable frame on the line from %0.1f to %0.1f ns before the opening; least margin %0.1f ns before the close less a %0.1f ns guard band in a %0d ns window; %0d pin violations, %0d late starts (make top-default.gate_start_burst)",
+      $display("FIGURE gate_start_burst express first byte %0.1f to %0.1f ns after the opening over %0d starts (%0d ports, %0d trials), worst port %0d trial %0d, bound %0.1f ns (%0.1f ns behind a preemptable fragment); preemptable frame on the line from %0.1f to %0.1f ns before the opening; least margin %0.1f ns before the close less a %0.1f ns guard band in a %0d ns window; %0d pin violations, %0d late starts (make top-default.gate_start_burst)",
                least_start_ns, worst_start_ns, starts_seen, NUM_PORTS, TRIALS, worst_port,
-               worst_trial, start_bound_ns, least_lead_ns, most_lead_ns, least_close_ns,
+               worst_trial, start_bound_ns, start_bound_ns + CUT_WAIT_NS, least_lead_ns, most_lead_ns, least_close_ns,
                real'(GUARD_BYTES) * BYTE_NS, window_ns, violations, late_starts);
       for (int p = 0; p < NUM_PORTS; p++) begin
         select_port(p);
@@ -395,13 +413,6 @@ package arn_tb_start_tests_pkg;
     // 6.1)
     localparam real    FIT_FRAME_NS      = real'(FIRST_CUT_BYTES + RESET_WIRE_OVERHEAD +
                                                  FRAME_BYTES + RESET_WIRE_OVERHEAD) * BYTE_NS;
-
-    // Wait of an express frame for the first cut of a preemptable frame
-    // (sections 3 and 6.1)
-    localparam real    CUT_WAIT_NS       = real'(FIRST_CUT_BYTES + RESET_WIRE_OVERHEAD) * BYTE_NS;
-
-    // Gap and lane alignment between a fragment and the next start
-    localparam real    FOLLOW_GAP_NS     = 16.0 * BYTE_NS;
 
     arn_start_pin_monitor limit_pins[NUM_PORTS];
     longint               cycle_ns;
