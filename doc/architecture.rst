@@ -192,8 +192,11 @@ a preemptable channel it takes that state from the port's progress report to
 the scheduler (``mac_bm_pmac_busy``), because the MAC merge queue takes words
 from the FIFO before the frame starts. For the same reason the port reports
 whether its preemptable FIFO and queue hold five words or more together
-(``mac_bm_pmac_reserve``), and a preemptable line that does is never urgent. The editor is a
-fixed-latency pipeline and writes each output word into the channel's FIFO
+(``mac_bm_pmac_reserve``), and a preemptable line that does is never urgent.
+The scheduler's hold to the MAC also goes to the reader (``sch_bm_hold``),
+because a held preemptable frame keeps its port busy without draining and
+the reader's start order must not hold back that port's express frames.
+The editor is a fixed-latency pipeline and writes each output word into the channel's FIFO
 with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 ``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit
 can add one word at the end of a frame, and a frame that loses bytes without

@@ -622,10 +622,12 @@ not fixed.
   drained and keeps its port busy until its class opens again, which the
   gate list sets and the bound of Egress Scheduler section 6.2.2 does not
   count. A port whose ``TX_ENABLE`` is clear with a frame started in the
-  reader stays busy in the same way until it is set again. While ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on
-  an idle port waits for the hold, and an express frame of a held port
-  that finds its budget spent waits with it, so both can start after the
-  close of their gate. No test holds ten ports' preemptable frames while
+  reader stays busy in the same way until it is set again. While
+  ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on an idle
+  port waits for the hold, so it can start after the close of its gate.
+  The express frames of a held port start without the budget, so they are
+  not kept from their window, but a port whose ``TX_ENABLE`` is clear has
+  no such exception. No test holds ten ports' preemptable frames while
   another port waits.
 * An express frame to a port whose preemptable frame is read in full but
   still on its line is a start on an idle port, so while a start waits it

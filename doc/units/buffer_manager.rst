@@ -696,10 +696,18 @@ frame may start while the charges of its port are below 512 bytes
 while no port waits. The bound of the wait that follows is derived in
 Arnhem-TSN Egress Scheduler, section 6.2.2.
 
+A port whose scheduler holds its preemptable frames (``sch_bm_hold``, the
+hold of Arnhem-TSN Egress Scheduler, section 7) starts express frames
+without the budget. Its preemptable frame cannot end while the hold lasts,
+so a budget would only keep its express frames from their window, and the
+wait of another port is then bounded by the hold and not by section 6.2.2
+of that document.
+
 An express frame on a port that is busy with a preemptable frame therefore
-starts without waiting unless a port waits and express frames of its own
-port have already been charged 512 bytes or more during that wait, as one
-frame of 458 bytes or more, or five of 64 bytes, do. It then waits until
+starts without waiting unless a port waits, its port is not held, and
+express frames of its own port have already been charged 512 bytes or more
+during that wait, as one frame of 458 bytes or more, or five of 64 bytes,
+do. It then waits until
 its port is idle, which takes at most the rest of the preemptable frame, or
 until no port waits, and it then starts as any frame of an idle port. With
 no more than ``FRAME_PORT_LIMIT`` ports that have frames, which covers every

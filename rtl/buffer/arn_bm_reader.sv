@@ -22,6 +22,7 @@ module arn_bm_reader
   input  logic        [LIMIT_W-1:0]              regs_rd_frame_limit,
   input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_busy,
   input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_reserve,
+  input  logic        [NUM_PORTS-1:0]            sch_bm_hold,
 
   // data RAM
   input  logic                                   write_ram_valid_s1,
@@ -299,6 +300,7 @@ module arn_bm_reader
   logic [SPENT_W-1:0]   express_spent   [NUM_PORTS];
   logic [NUM_PORTS-1:0] express_charged_q;
   logic [NUM_PORTS-1:0] express_allow_q;
+  logic [NUM_PORTS-1:0] hold_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -318,10 +320,12 @@ module arn_bm_reader
         express_spent_q[p]   <= '0;
         express_charged_q[p] <= 1'b0;
         express_allow_q[p]   <= 1'b1;
+        hold_q[p]            <= 1'b0;
       end else begin
         express_spent_q[p]   <= express_spent[p];
         express_charged_q[p] <= port_busy[p] && start_wait_q && started_q[2*p];
         express_allow_q[p]   <= 32'(express_spent[p]) < EXPRESS_WAIT_BYTES;
+        hold_q[p]            <= sch_bm_hold[p];
       end
     end
   end
@@ -330,7 +334,8 @@ module arn_bm_reader
     start_ok = '1;
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
       if (port_busy[c/2]) begin
-        start_ok[c] = started_q[c] || !start_wait_q || ((c % 2 == 0) && express_allow_q[c/2]);
+        start_ok[c] = started_q[c] || !start_wait_q
+                   || ((c % 2 == 0) && (express_allow_q[c/2] || hold_q[c/2]));
       end else begin
         start_ok[c] = start_open_q && (!start_wait_q || oldest_q[c/2]);
       end

@@ -359,6 +359,7 @@ module arn_switch
     .tx_free              (tx_free),
     .mac_bm_pmac_busy     (mac_sch_pmac_busy),
     .mac_bm_pmac_reserve  (mac_bm_pmac_reserve),
+    .sch_bm_hold          (sch_mac_hold),
     .edit_bm_tx_write     (edit_bm_tx_write),
     .bm_edit_valid        (bm_edit_valid),
     .bm_edit_word         (bm_edit_word),

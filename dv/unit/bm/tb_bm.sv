@@ -156,6 +156,7 @@ module tb_bm;
     .tx_free           (tx_free),
     .mac_bm_pmac_busy  (pmac_busy),
     .mac_bm_pmac_reserve ('0),
+    .sch_bm_hold       ('0),
     .edit_bm_tx_write  (edit_bm_tx_write),
     .bm_edit_valid     (bm_edit_valid),
     .bm_edit_word      (bm_edit_word),
