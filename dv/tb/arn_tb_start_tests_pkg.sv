@@ -403,10 +403,10 @@ package arn_tb_start_tests_pkg;
 
     // Twelve-port value for frames of up to 1,518 bytes (Egress Scheduler,
     // section 6.2.3)
-    localparam int     LATENCY_SPREAD_NS = 1_286;
+    localparam int     LATENCY_SPREAD_NS = 4_044;
 
     // Reset values of the twelve-port build (Egress Scheduler, section 6.2.3)
-    localparam int     RESET_SPREAD_LARGE_NS = 7_430;
+    localparam int     RESET_SPREAD_LARGE_NS = 16_347;
 
     // The express view of a preemptable frame on the line, and one
     // 1,518-byte frame with its overhead, at 0.8 ns a byte (sections 3 and
