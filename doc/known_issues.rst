@@ -560,9 +560,9 @@ not fixed.
   report, which lags the pins by up to 64 ns (Arnhem-TSN Port MAC, section
   3.5.6). In that time the frame ranks as a start or a fill, and its words
   in the MAC merge queue, which the reader does not see, cover the lag.
-* In ``make unit-bm-tie_turns`` the least-served port channel reads 574
-  words against a floor of 572.1 (95% of the mean), so the phase passes by
-  two words.
+* In ``make unit-bm-tie_turns`` the least-served port channel reads 576
+  words against a floor of 571.8 (95% of the mean), so the phase passes by
+  four words.
 * A frame start ranks below the frames at the pins that hold fewer than
   four words, and their reads are not in ``LATENCY_SPREAD``. With
   ``TX_THRESHOLD`` above 4 the words of a start beyond the fourth wait
