@@ -779,6 +779,15 @@ not fixed.
 * The latency probe's greatest bound (Egress Scheduler, section 6.2.4) leaves
   out the reader's fill share, which section 6.2.3 counts, so it is up to 6
   core cycles stricter than the derived greatest latency.
+* The latency probe judges a resume after a release of ``sch_mac_hold``
+  against the release path without knowing whether four words of the frame
+  were in hand, so a resume that waits for the reader after a short hold can
+  fail a run with ``+sch_latency``. Where express frames interleave with
+  preemptable fragments on one port, it pairs some preemptable starts with
+  the wrong request and prints times below the least latency, down to
+  -6.8 ns (``make top-large.residence_start_wait`` and ``gate_start_limit``
+  with ``+sch_latency``). Those lines fail no run without the plusarg, and
+  the cause was not traced.
 * ``gate_timing`` assumes that ``OPER_GATE_STATES`` and ``CURRENT_TIME``
   are sampled in the same cycle of a register read. ``gate_shaper`` keeps
   its wide tolerances (3.1% of the line for DWRR, 1.3% for CBS), and its

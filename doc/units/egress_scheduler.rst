@@ -542,8 +542,12 @@ take three XGMII edges after it, and the line register one more. Its
 greatest holds when the line has been idle for four XGMII cycles. A start
 in lane 4, which follows a frame end directly, adds 3.2 ns, and the gap
 after a frame adds up to three XGMII cycles. The gap is part of the line
-model's bytes owed. A resumed fragment takes the same path as a start,
-because the queue of a suspended frame is full (Port MAC, section 3.5.4).
+model's bytes owed. A resumed fragment takes the same path as a start once
+four words of its frame, or its last word, are in hand (Port MAC, section
+3.5.3). After an express mPacket the queue of a suspended frame is full, so
+the release path holds for it. A frame suspended by hold alone right after a
+cut can hold fewer words, and its resume then also waits for the reader to
+refill its channel, which the release path does not bound.
 
 6.2.2 Arbitration
 ^^^^^^^^^^^^^^^^^
@@ -1299,9 +1303,8 @@ HOLD_ADVANCE        142 ns   Reset value. The harness needs 12 cycles from the
 The hold lag of 3 to 8 cycles follows from the design as well. A frame can
 be picked only in a cycle after ``sch_mac_hold`` was low, and reaches the MAC
 at least 11 cycles after that fall, while the MAC sees the fall within 9
-cycles. In the design the release path takes at most 25.6 ns and the frame
-path at least 50.0 ns (section 6.2.1), so a frame picked after a release
-never finds the MAC still holding either.
+cycles. The frame path takes at least 50.0 ns (section 6.2.1), so a frame
+picked after a release never finds the MAC still holding.
 
 The property is checked in every byte slot. A slot of a frame of the
 watched class, from its preamble to its last check byte, must lie wholly
