@@ -81,44 +81,6 @@ listed in the following table.
        0xE0), as Arnhem-TSN Queue Manager, section 2.3 asks. The unicast
        then waits behind 100 reserved copies, with the same residences seed
        for seed, so the rule for software does not keep the target.
-   * - ``top-default-gate_start_burst``
-     - Class 5 opens on all eight ports at once while a 1,518-byte
-       preemptable frame is on every port's line, with a window that just
-       fits one 1,518-byte express frame by the fit test (``make
-       top-default.gate_start_burst``, seed 1). The express frames start
-       205.7 to 617.2 ns after the opening against a bound of 250 ns, and
-       44 spans end past the close less the guard band, by up to 230.8 ns.
-       The reader before the ranked one gave 141 to 635 ns and 39 such
-       spans, so the ranks did not cause it. With the preemptable frames
-       left out of the same openings the express frames start 100 to 125 ns
-       after the opening. The cause is not located, and until it is a gate can be
-       overrun when many ports open an express window at once behind
-       preemptable frames.
-   * - ``top-large-gate_start_limit``
-     - Class 5 opens on all twelve ports at once while 1,518-byte
-       preemptable frames drain on every line, with LATENCY_SPREAD at the
-       1,286 ns that Egress Scheduler, section 6.2.3, allows for frames of
-       up to 1,518 bytes (``make top-large.gate_start_limit``). With seeds 2
-       and 3, 4 of the 24 express frames start 1,400.2 to 2,003.7 ns after
-       the opening against a bound of 1,345 ns (1,463.4 ns behind a
-       preemptable fragment), and 1 and 2 of them end past the close, by up
-       to 519.5 ns. The other express frames start 368.0 ns or more after
-       the opening. With seed 1, which CI runs, the transmit FIFO of port 5
-       runs empty inside a preemptable frame before the second opening, and
-       the run stops at ``a_no_underrun``.
-   * - ``top-large-residence_start_wait``
-     - Ten ports, E among them, transmit 1,518-byte class 0 frames back to
-       back, and a frame to the idle port W waits for a frame start. A
-       class-4 frame to E whose last byte came 142.2 ns after that of W's
-       frame took 398.9 ns against 381.1 ns (``make
-       top-large.residence_start_wait``, seed 3). The worst of 50 frames was
-       364.1 ns at seed 1 and 303.4 ns at seed 2. With the simulation
-       arguments of the same target, seeds 6 and 7 fail with 404.0 and
-       418.1 ns, and seeds 4, 5 and 8 pass. The wait was not traced.
-       It agrees with Arnhem-TSN Buffer Manager, section 5.1, by which E is
-       not busy in the reader once its preemptable frame has been read in
-       full, so while ten ports are busy its express frame waits for a start
-       like any start on an idle port (section 4.5).
 
 2 Features not yet built
 ========================
@@ -631,8 +593,10 @@ not fixed.
   another port waits.
 * An express frame to a port whose preemptable frame is read in full but
   still on its line is a start on an idle port, so while a start waits it
-  waits in the start order behind the older waiting ports and misses the
-  express residence target. Counting such a port as busy would let its
+  waits in the start order behind the older waiting ports and can miss the
+  express residence target (derived). ``make
+  top-large.residence_start_wait`` passes at seeds 1, 3, 6 and 7, with a
+  worst residence of 360.5 ns at seed 3. Counting such a port as busy would let its
   express frame start, but the port's reads can then exceed
   ``FRAME_PORT_LIMIT`` lines, because the progress report rises after a
   short frame has been read and other ports may have started meanwhile.
