@@ -56,3 +56,58 @@ bind arn_switch arn_sch_latency_probe #(
   .xgmii_txd              (xgmii_txd),
   .xgmii_txc              (xgmii_txc)
 );
+
+// express starts stage by stage, printed with +start_trace
+bind arn_egress_scheduler arn_sch_start_probe u_sch_start_probe (
+  .core_clk         (core_clk),
+  .core_rst_n       (core_rst_n),
+  .tb_ptp_time      (tb_ptp_time),
+  .gate_open        (gate_open),
+  .sch_qm_deq_valid (sch_qm_deq_valid),
+  .qm_sch_deq_ready (qm_sch_deq_ready),
+  .sch_qm_deq_class (sch_qm_deq_class),
+  .sch_qm_deq_pmac  (sch_qm_deq_pmac),
+  .sch_mac_hold     (sch_mac_hold)
+);
+
+bind arn_bm_reader arn_bm_start_probe u_bm_start_probe (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .qm_bm_job_valid  (qm_bm_job_valid),
+  .qm_bm_job        (qm_bm_job),
+  .job_valid        (job_valid),
+  .started_q        (started_q),
+  .eligible         (eligible),
+  .room_ok          (room_ok),
+  .start_ok         (start_ok),
+  .waiting_q        (waiting_q),
+  .read_hot         (read_hot),
+  .read_hot_s1      (read_hot_s1),
+  .idle_q           (idle_q),
+  .rank             (rank),
+  .edit_bm_tx_write (edit_bm_tx_write),
+  .tx_free          (tx_free)
+);
+
+bind arn_mac_tx arn_mm_start_probe #(
+  .CW (CW)
+) u_mm_start_probe (
+  .xgmii_clk     (xgmii_clk),
+  .eligible      (eligible),
+  .fifo_rd_valid (fifo_rd_valid[0]),
+  .fifo_rd_level (fifo_rd_level[0]),
+  .express_go    (express_go),
+  .cut           (cut),
+  .fragment_ok   (fragment_ok),
+  .rest_ok       (rest_ok),
+  .channel_lost  (channel_lost),
+  .current_last  (current_last),
+  .pm_smds_q     (pm_smds_q),
+  .abort_next_q  (abort_next_q),
+  .hold_tx_hold  (hold_tx_hold),
+  .kind          (kind),
+  .source_q      (source_q),
+  .state_q       (state_q),
+  .pm_open_q     (pm_open_q),
+  .queue_count   (queue_count)
+);
