@@ -70,15 +70,24 @@ listed in the following table.
      - Class 5 opens on all eight ports at once while a 1,518-byte
        preemptable frame is on every port's line, with a window that just
        fits one 1,518-byte express frame by the fit test (``make
-       top-default.gate_start_burst``, seed 1). The express frames start
-       205.7 to 617.2 ns after the opening against a bound of 250 ns, and
-       44 spans end past the close less the guard band, by up to 230.8 ns.
-       The reader before the ranked one gave 141 to 635 ns and 39 such
-       spans, so the ranks did not cause it. With the preemptable frames
-       left out of the same openings the express frames start 100 to 125 ns
-       after the opening. The cause is not located, and until it is a gate can be
-       overrun when many ports open an express window at once behind
-       preemptable frames.
+       top-default.gate_start_burst``). Seeds 2 and 3 pass. With seed 1 the
+       express frames start 118.0 to 252.8 ns after the opening, so one of
+       the 80 starts is 2.8 ns past the bound of 250 ns, and every span ends
+       at least 133.6 ns before the close less the guard band. That frame
+       (port 4, first trial) became eligible in the MAC 19.2 ns before its
+       preamble, which waited for the end of the cut preemptable fragment
+       and the gap after it. Egress Scheduler section 6.2 bounds the latency
+       when the line is free and places the gap after a frame in the line
+       model's bytes owed, but the test's bound leaves the cut out. The
+       frame's wait also exceeds what section 6.2.2 counts. Its edit removes
+       the VLAN tag, so the editor writes the fourth word only after a fifth
+       read. That read came 147 ns after the fourth, and of the 65 reads in
+       between 53 went to preemptable lines at the pins and 10 to the starts
+       of other ports. Section 6.2.2 counts four reads a start and leaves
+       out the reads of busy lines, which eight preemptable lines with
+       little in hand take at line rate, 8 in every 11.52 cycles. The margin
+       of LATENCY_SPREAD for simultaneous starts behind preemptable frames
+       is therefore not shown.
 
 2 Features not yet built
 ========================
