@@ -702,6 +702,15 @@ not fixed.
   start wait in the eleven- and twelve-port builds by the read of one frame
   of 9,216 bytes (7,168 ns), which is below the bound of Egress Scheduler
   section 6.2.2, so there it can report a start that the bound allows.
+* Section 6.2.2 of Arnhem-TSN Egress Scheduler counts four reads a start
+  and leaves out the reads of busy lines. When class 5 opens on all eight
+  ports behind preemptable frames (``make top-default.gate_start_burst``,
+  seed 1), a start whose edit removes the VLAN tag waited for a fifth read
+  147 ns after the fourth, and of the 65 reads in between 53 went to
+  preemptable lines at the pins. The test passes, with its latest start at
+  252.8 ns against 368.4 ns behind a preemptable fragment, but the margin of
+  LATENCY_SPREAD for simultaneous starts behind preemptable frames is not
+  derived.
 * The selection lead leaves about 5 cycles of margin at twelve ports, which
   is not measured.
 * The scheduler meets the core clock by only 36 ps on register paths, on
