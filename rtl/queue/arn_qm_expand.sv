@@ -34,36 +34,61 @@ module arn_qm_expand
 );
 
   localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
+  localparam int                         ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
+
+  typedef logic [ENTRY_W-1:0]          entry_t;
+  typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t  [NUM_DEST-1:0]                  express_map;
-  class_mask_t  [NUM_DEST-1:0]                  reserved_map_q;
-  class_mask_t  [NUM_DEST-1:0]                  express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                         express_map;
+  class_mask_t  [NUM_DEST-1:0]                         reserved_map_q;
+  class_mask_t  [NUM_DEST-1:0]                         express_map_q;
 
-  qm_frame_t                                    frame_in;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]            fifo_wr_mask;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_wr_data;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_valid;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_ready;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_valid;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_ready;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_rd_data;
-  frame_level_t [NUM_COPY_FIFOS-1:0]            fifo_level;
+  // frame FIFOs
+  qm_frame_t                                           frame_in;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                   fifo_wr_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                   fifo_wr_valid;
+  logic         [NUM_COPY_FIFOS-1:0]                   fifo_wr_ready;
+  logic         [NUM_COPY_FIFOS-1:0]                   fifo_push;
+  logic         [NUM_COPY_FIFOS-1:0]                   fifo_pop;
+  entry_t       [NUM_COPY_FIFOS-1:0]                   wr_ptr_q;
+  entry_t       [NUM_COPY_FIFOS-1:0]                   rd_ptr_q;
+  frame_level_t [NUM_COPY_FIFOS-1:0]                   level_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_mask_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_clear;
+  entry_mask_t  [NUM_COPY_FIFOS-1:0]                   age_upper;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                   head_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                   head_picked;
+  qm_frame_t    [NUM_COPY_FIFOS-1:0]                   entry_data;
 
-  port_mask_t   [NUM_COPY_FIFOS-1:0]            issued_mask_q;
-  copy_fifo_t                                   pick_fifo;
-  qm_frame_t                                    pick_frame;
-  port_mask_t                                   pick_remaining;
-  port_mask_t                                   pick_onehot;
-  port_t                                        pick_port;
-  logic                                         pick_last;
-  logic                                         pick_valid;
-  logic                                         load_e;
-  qm_copy_t                                     copy_next;
-  vlan_action_t                                 vlan_next;
-  rtag_action_t                                 rtag_next;
+  // copy pick
+  copy_fifo_t   [NUM_DEST-1:0]                         port_fifo;
+  entry_mask_t  [NUM_DEST-1:0]                         port_entry;
+  entry_t       [NUM_DEST-1:0]                         port_index;
+  port_mask_t                                          port_ready;
+  port_mask_t                                          port_early;
+  port_mask_t                                          pick_pool;
+  port_mask_t                                          pick_upper;
+  port_mask_t                                          pick_first;
+  port_mask_t                                          pick_onehot;
+  port_mask_t                                          rr_upper_q;
+  logic                                                pick_go;
+  port_t                                               pick_port;
+  copy_fifo_t                                          pick_fifo;
+  entry_t                                              pick_entry;
+  logic                                                pick_valid_q;
+  port_t                                               pick_port_q;
+  copy_fifo_t                                          pick_fifo_q;
+  entry_t                                              pick_entry_q;
+
+  // copy register
+  qm_frame_t                                           pick_frame;
+  logic                                                load_e;
+  qm_copy_t                                            copy_next;
+  vlan_action_t                                        vlan_next;
+  rtag_action_t                                        rtag_next;
 
   // ---------------------------------------------------------------------------
   // Class maps for admission
@@ -123,101 +148,198 @@ module arn_qm_expand
   assign fifo_wr_mask[COPY_BULK]     = frer_qm_frame.admit_mask
                                      & ~(frer_qm_frame.reserved_mask | frer_qm_frame.express_mask);
 
-  always_comb begin
-    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-      fifo_wr_data[f]            = frame_in;
-      fifo_wr_data[f].admit_mask = fifo_wr_mask[f];
-      fifo_wr_valid[f]           = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
-    end
-  end
-
   for (genvar f = 0; f < NUM_COPY_FIFOS; f++) begin : g_fifo
-    arn_fifo #(
+    assign fifo_wr_valid[f] = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
+    assign fifo_wr_ready[f] = (level_q[f] != FRAME_LEVEL_W'(FRAME_FIFO_DEPTH));
+    assign fifo_push[f]     = fifo_wr_valid[f] && fifo_wr_ready[f];
+
+    // An entry leaves from the head once every copy is picked and the pick
+    // register has let go of it, so a frame whose copies finished early
+    // keeps its entry until the frames ahead of it are done.
+    assign head_mask[f]   = copy_mask_q[f][rd_ptr_q[f]];
+    assign head_picked[f] = pick_valid_q && (pick_fifo_q == copy_fifo_t'(f)) && (pick_entry_q == rd_ptr_q[f]);
+    assign fifo_pop[f]    = (level_q[f] != '0) && (head_mask[f] == '0) && !head_picked[f];
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        wr_ptr_q[f] <= '0;
+        rd_ptr_q[f] <= '0;
+        level_q[f]  <= '0;
+      end else begin
+        if (fifo_push[f]) begin
+          wr_ptr_q[f] <= (wr_ptr_q[f] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : wr_ptr_q[f] + 1'b1;
+        end
+        if (fifo_pop[f]) begin
+          rd_ptr_q[f] <= (rd_ptr_q[f] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : rd_ptr_q[f] + 1'b1;
+        end
+        if (fifo_push[f] != fifo_pop[f]) begin
+          level_q[f] <= fifo_push[f] ? level_q[f] + 1'b1 : level_q[f] - 1'b1;
+        end
+      end
+    end
+
+    // copies still to pick, per entry
+    for (genvar e = 0; e < FRAME_FIFO_DEPTH; e++) begin : g_entry
+      assign age_upper[f][e] = (entry_t'(e) >= rd_ptr_q[f]);
+
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          copy_mask_q[f][e] <= '0;
+        end else if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
+          copy_mask_q[f][e] <= fifo_wr_mask[f];
+        end else if (copy_clear[f][e] != '0) begin
+          copy_mask_q[f][e] <= copy_mask_q[f][e] & ~copy_clear[f][e];
+        end
+      end
+    end
+
+    arn_flop_array #(
       .WIDTH ($bits(qm_frame_t)),
       .DEPTH (FRAME_FIFO_DEPTH),
-      .LW    (FRAME_LEVEL_W)
-    ) u_frame_fifo (
-      .clk      (core_clk),
-      .rst_n    (core_rst_n),
-      .wr_valid (fifo_wr_valid[f]),
-      .wr_ready (fifo_wr_ready[f]),
-      .wr_data  (fifo_wr_data[f]),
-      .rd_valid (fifo_rd_valid[f]),
-      .rd_ready (fifo_rd_ready[f]),
-      .rd_data  (fifo_rd_data[f]),
-      .level    (fifo_level[f])
+      .AW    (ENTRY_W)
+    ) u_frame_store (
+      .wr_clk  (core_clk),
+      .wr_en   (fifo_push[f]),
+      .wr_addr (wr_ptr_q[f]),
+      .wr_data (frame_in),
+      .rd_addr (pick_entry_q),
+      .rd_data (entry_data[f])
     );
 
-    assign qm_bm_fifo_room[f] = (fifo_level[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
+    assign qm_bm_fifo_room[f] = (level_q[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
   end
 
-  assign exp_regs_level    = fifo_level;
+  assign exp_regs_level    = level_q;
   assign exp_regs_overflow = |(fifo_wr_valid & ~fifo_wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Copy pick, reserved then express then bulk
+  // Copy pick, round robin over ports
   // ---------------------------------------------------------------------------
-  // Every FIFO is checked every cycle, so a copy of an earlier FIFO
-  // overtakes a frame of a later one that is half expanded.
+  // Each port takes the oldest copy it has in the reserved FIFO, else in the
+  // express FIFO, else in the bulk FIFO. Age runs from the read pointer.
   always_comb begin
-    if (fifo_rd_valid[COPY_RESERVED]) begin
-      pick_fifo = COPY_RESERVED;
-    end else if (fifo_rd_valid[COPY_EXPRESS]) begin
-      pick_fifo = COPY_EXPRESS;
-    end else begin
-      pick_fifo = COPY_BULK;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      entry_mask_t [NUM_COPY_FIFOS-1:0] column;
+      entry_mask_t [NUM_COPY_FIFOS-1:0] oldest;
+      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+        entry_mask_t upper;
+        entry_mask_t pool;
+        for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+          column[f][e] = copy_mask_q[f][e][p];
+        end
+        upper     = column[f] & age_upper[f];
+        pool      = (upper != '0) ? upper : column[f];
+        oldest[f] = pool & (~pool + 1'b1);
+      end
+      if (column[COPY_RESERVED] != '0) begin
+        port_fifo[p]  = COPY_RESERVED;
+        port_entry[p] = oldest[COPY_RESERVED];
+      end else if (column[COPY_EXPRESS] != '0) begin
+        port_fifo[p]  = COPY_EXPRESS;
+        port_entry[p] = oldest[COPY_EXPRESS];
+      end else begin
+        port_fifo[p]  = COPY_BULK;
+        port_entry[p] = oldest[COPY_BULK];
+      end
+      port_early[p] = (column[COPY_RESERVED] != '0) || (column[COPY_EXPRESS] != '0);
+      port_ready[p] = port_early[p] || (column[COPY_BULK] != '0);
     end
   end
 
-  assign pick_valid     = (fifo_rd_valid != '0);
-  assign pick_frame     = fifo_rd_data[pick_fifo];
-  assign pick_remaining = pick_frame.admit_mask & ~issued_mask_q[pick_fifo];
-  assign pick_onehot    = pick_remaining & (~pick_remaining + 1'b1);
-  assign pick_last      = ((pick_remaining & ~pick_onehot) == '0);
+  // Ports with reserved or express copies go first. Bulk copies have no
+  // latency bound and would otherwise delay express copies to other ports.
+  assign pick_pool   = (port_early != '0) ? port_early : port_ready;
+  assign pick_upper  = pick_pool & rr_upper_q;
+  assign pick_first  = (pick_upper != '0) ? pick_upper : pick_pool;
+  assign pick_onehot = pick_first & (~pick_first + 1'b1);
+  assign pick_go     = (pick_pool != '0) && (!pick_valid_q || load_e);
 
+  // Entry numbers are encoded per port, beside the round robin, so the pick
+  // only selects among them.
   always_comb begin
-    pick_port = '0;
     for (int p = 0; p < NUM_DEST; p++) begin
-      if (pick_onehot[p]) begin
-        pick_port = port_t'(p);
+      port_index[p] = '0;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        port_index[p] = port_index[p] | ({ENTRY_W{port_entry[p][e]}} & entry_t'(e));
       end
     end
   end
 
-  assign load_e = pick_valid && (!exp_link_copy_valid_e || link_exp_copy_take);
+  always_comb begin
+    pick_port  = '0;
+    pick_fifo  = COPY_BULK;
+    pick_entry = '0;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      pick_port  = pick_port | ({PORT_W{pick_onehot[p]}} & port_t'(p));
+      pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & port_fifo[p]));
+      pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
+    end
+  end
 
   always_comb begin
-    fifo_rd_ready            = '0;
-    fifo_rd_ready[pick_fifo] = load_e && pick_last;
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        for (int p = 0; p < NUM_DEST; p++) begin
+          copy_clear[f][e][p] = pick_go && pick_onehot[p] && (port_fifo[p] == copy_fifo_t'(f))
+                                && port_entry[p][e];
+        end
+      end
+    end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      issued_mask_q <= '0;
-    end else if (load_e) begin
-      issued_mask_q[pick_fifo] <= pick_last ? '0 : (issued_mask_q[pick_fifo] | pick_onehot);
+      rr_upper_q <= '0;
+    end else if (pick_go) begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        rr_upper_q[p] <= ((pick_onehot & ((port_mask_t'(1) << p) - 1'b1)) != '0);
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Pick register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_fifo_q  <= COPY_BULK;
+      pick_entry_q <= '0;
+    end else if (pick_go || load_e) begin
+      pick_valid_q <= pick_go;
+      pick_fifo_q  <= pick_fifo;
+      pick_entry_q <= pick_entry;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (pick_go) begin
+      pick_port_q <= pick_port;
+    end
+  end
+
+  assign pick_frame = entry_data[pick_fifo_q];
+  assign load_e     = pick_valid_q && (!exp_link_copy_valid_e || link_exp_copy_take);
 
   // ---------------------------------------------------------------------------
   // Descriptor of the copy
   // ---------------------------------------------------------------------------
   always_comb begin
-    if (pick_frame.directed || (pick_port == port_t'(CPU_PORT))) begin
+    if (pick_frame.directed || (pick_port_q == port_t'(CPU_PORT))) begin
       vlan_next = VLAN_NONE;
     end else if (pick_frame.tagged_in) begin
-      vlan_next = pick_frame.untagged_mask[pick_port] ? VLAN_STRIP : VLAN_REWRITE;
+      vlan_next = pick_frame.untagged_mask[pick_port_q] ? VLAN_STRIP : VLAN_REWRITE;
     end else begin
-      vlan_next = pick_frame.untagged_mask[pick_port] ? VLAN_NONE : VLAN_ADD;
+      vlan_next = pick_frame.untagged_mask[pick_port_q] ? VLAN_NONE : VLAN_ADD;
     end
   end
 
   always_comb begin
-    if (pick_frame.directed || (pick_port == port_t'(CPU_PORT))) begin
+    if (pick_frame.directed || (pick_port_q == port_t'(CPU_PORT))) begin
       rtag_next = RTAG_KEEP;
     end else if (pick_frame.rtag_present) begin
-      rtag_next = pick_frame.rtag_carry_mask[pick_port] ? RTAG_KEEP : RTAG_STRIP;
-    end else if (pick_frame.seq_assigned && pick_frame.rtag_carry_mask[pick_port]) begin
+      rtag_next = pick_frame.rtag_carry_mask[pick_port_q] ? RTAG_KEEP : RTAG_STRIP;
+    end else if (pick_frame.seq_assigned && pick_frame.rtag_carry_mask[pick_port_q]) begin
       rtag_next = RTAG_INSERT;
     end else begin
       rtag_next = RTAG_KEEP;
@@ -226,7 +348,7 @@ module arn_qm_expand
 
   always_comb begin
     copy_next                       = '0;
-    copy_next.port                  = pick_port;
+    copy_next.port                  = pick_port_q;
     copy_next.timestamp             = pick_frame.timestamp;
     copy_next.desc.head             = pick_frame.head;
     copy_next.desc.length           = pick_frame.length;

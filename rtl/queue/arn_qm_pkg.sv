@@ -55,7 +55,6 @@ package arn_qm_pkg;
     logic         ts_request;
     logic [7:0]   ts_tag;
     logic         multicast;                                   // whole frame, every FIFO
-    port_mask_t   admit_mask;                                  // copies of this FIFO
   } qm_frame_t;
 
   // ---------------------------------------------------------------------------
