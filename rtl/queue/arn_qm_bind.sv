@@ -39,3 +39,25 @@ bind arn_qm_free_list arn_qm_free_list_checker u_free_list_checker (
   .fresh_q         (fresh_q),
   .free_regs_count (free_regs_count)
 );
+
+bind arn_qm_expand arn_qm_expand_checker #(
+  .ENTRY_W (ENTRY_W)
+) u_expand_checker (
+  .core_clk      (core_clk),
+  .core_rst_n    (core_rst_n),
+  .fifo_wr_valid (fifo_wr_valid),
+  .fifo_wr_ready (fifo_wr_ready),
+  .fifo_push     (fifo_push),
+  .fifo_pop      (fifo_pop),
+  .wr_ptr_q      (wr_ptr_q),
+  .rd_ptr_q      (rd_ptr_q),
+  .level_q       (level_q),
+  .copy_mask_q   (copy_mask_q),
+  .pick_go       (pick_go),
+  .pick_port     (pick_port),
+  .pick_fifo     (pick_fifo),
+  .pick_entry    (pick_entry),
+  .pick_valid_q  (pick_valid_q),
+  .pick_fifo_q   (pick_fifo_q),
+  .pick_entry_q  (pick_entry_q)
+);

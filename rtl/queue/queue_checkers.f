@@ -1,3 +1,4 @@
 arn_qm_checker.sv
+arn_qm_expand_checker.sv
 arn_qm_free_list_checker.sv
 arn_qm_bind.sv

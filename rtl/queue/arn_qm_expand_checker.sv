@@ -1,0 +1,157 @@
+// =============================================================================
+// arn_qm_expand_checker.sv : assertions bound into arn_qm_expand
+// =============================================================================
+
+module arn_qm_expand_checker
+  import arn_pkg::*;
+  import arn_qm_pkg::*;
+#(
+  parameter int ENTRY_W = $clog2(FRAME_FIFO_DEPTH)
+) (
+  input logic                                                         core_clk,
+  input logic                                                         core_rst_n,
+  input logic         [NUM_COPY_FIFOS-1:0]                            fifo_wr_valid,
+  input logic         [NUM_COPY_FIFOS-1:0]                            fifo_wr_ready,
+  input logic         [NUM_COPY_FIFOS-1:0]                            fifo_push,
+  input logic         [NUM_COPY_FIFOS-1:0]                            fifo_pop,
+  input logic         [NUM_COPY_FIFOS-1:0][ENTRY_W-1:0]               wr_ptr_q,
+  input logic         [NUM_COPY_FIFOS-1:0][ENTRY_W-1:0]               rd_ptr_q,
+  input frame_level_t [NUM_COPY_FIFOS-1:0]                            level_q,
+  input port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      copy_mask_q,
+  input logic                                                         pick_go,
+  input port_t                                                        pick_port,
+  input copy_fifo_t                                                   pick_fifo,
+  input logic         [ENTRY_W-1:0]                                   pick_entry,
+  input logic                                                         pick_valid_q,
+  input copy_fifo_t                                                   pick_fifo_q,
+  input logic         [ENTRY_W-1:0]                                   pick_entry_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  // Ages are counted from the read pointer here, apart from the design's
+  // thermometer search.
+  int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
+  logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
+  logic free_has_copy;
+  logic pick_has_copy;
+  logic pick_oldest;
+  logic pick_fifo_first;
+  logic pick_early_first;
+  logic early_waiting;
+  logic pick_q_held;
+
+  always_comb begin
+    free_has_copy    = 1'b0;
+    early_waiting    = 1'b0;
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        age[f][e]  = (e >= int'(rd_ptr_q[f])) ? e - int'(rd_ptr_q[f])
+                                              : e + FRAME_FIFO_DEPTH - int'(rd_ptr_q[f]);
+        held[f][e] = (age[f][e] < int'(level_q[f]));
+        if (!held[f][e] && (copy_mask_q[f][e] != '0)) begin
+          free_has_copy = 1'b1;
+        end
+        if ((f != int'(COPY_BULK)) && (copy_mask_q[f][e] != '0)) begin
+          early_waiting = 1'b1;
+        end
+      end
+    end
+
+    pick_has_copy    = copy_mask_q[pick_fifo][pick_entry][pick_port];
+    pick_oldest      = 1'b1;
+    pick_fifo_first  = 1'b1;
+    for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+      if (copy_mask_q[pick_fifo][e][pick_port] && (age[pick_fifo][e] < age[pick_fifo][pick_entry])) begin
+        pick_oldest = 1'b0;
+      end
+      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+        if ((f > int'(pick_fifo)) && copy_mask_q[f][e][pick_port]) begin
+          pick_fifo_first = 1'b0;
+        end
+      end
+    end
+    pick_early_first = (pick_fifo != COPY_BULK) || !early_waiting;
+    pick_q_held      = held[pick_fifo_q][pick_entry_q];
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  // Every check is disabled by the asynchronous reset, taken as a level.
+
+  // ---------------------------------------------------------------------------
+  // Frame FIFO occupancy
+  // ---------------------------------------------------------------------------
+  for (genvar f = 0; f < NUM_COPY_FIFOS; f++) begin : g_fifo
+    a_no_overflow :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      fifo_wr_valid[f] |-> fifo_wr_ready[f])
+    else $error("frame FIFO %0d written while full", f);
+
+    a_no_underflow :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      fifo_pop[f] |-> level_q[f] != '0);
+
+    a_level_bound :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      level_q[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH));
+
+    a_level_tracks :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      1'b1 |=> level_q[f] == $past(level_q[f]) + FRAME_LEVEL_W'($past(fifo_push[f]))
+                             - FRAME_LEVEL_W'($past(fifo_pop[f])))
+    else $error("frame FIFO %0d level lost track of pushes and pops", f);
+
+    a_level_matches_pointers :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      (level_q[f] == FRAME_LEVEL_W'(FRAME_FIFO_DEPTH)) ? (wr_ptr_q[f] == rd_ptr_q[f])
+        : (int'(level_q[f]) == ((int'(wr_ptr_q[f]) - int'(rd_ptr_q[f]) + FRAME_FIFO_DEPTH)
+                                % FRAME_FIFO_DEPTH)))
+    else $error("frame FIFO %0d level disagrees with its pointers", f);
+
+    a_pop_when_done :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      fifo_pop[f] |-> copy_mask_q[f][rd_ptr_q[f]] == '0)
+    else $error("frame FIFO %0d head left with copies to pick", f);
+  end
+
+  a_free_entry_empty :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    !free_has_copy)
+  else $error("frame FIFO entry outside the held range has copies to pick");
+
+  // ---------------------------------------------------------------------------
+  // Copy pick
+  // ---------------------------------------------------------------------------
+  a_pick_has_copy :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_go |-> pick_has_copy)
+  else $error("pick of a copy already taken");
+
+  a_pick_oldest :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_go |-> pick_oldest)
+  else $error("pick passed an older copy to the same port in the same FIFO");
+
+  a_pick_fifo_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_go |-> pick_fifo_first)
+  else $error("pick passed a copy to the same port in an earlier FIFO");
+
+  a_pick_bulk_last :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_go |-> pick_early_first)
+  else $error("bulk copy picked while reserved or express copies wait");
+
+  a_picked_entry_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_valid_q |-> pick_q_held)
+  else $error("picked entry left its FIFO before it was read");
+
+  c_pick_behind_head :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+    pick_go && (pick_entry != rd_ptr_q[pick_fifo]));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
