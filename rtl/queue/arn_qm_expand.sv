@@ -36,6 +36,10 @@ module arn_qm_expand
   localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
   localparam int                         ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
 
+  localparam int                         PICK_GROUPS        = 4;
+  localparam copy_fifo_t [PICK_GROUPS-1:0] GROUP_FIFO      = {COPY_BULK, COPY_RESERVED, COPY_EXPRESS,
+                                                                COPY_RESERVED};
+
   typedef logic [ENTRY_W-1:0]          entry_t;
   typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
 
@@ -45,6 +49,7 @@ module arn_qm_expand
   class_mask_t  [NUM_DEST-1:0]                         express_map;
   class_mask_t  [NUM_DEST-1:0]                         reserved_map_q;
   class_mask_t  [NUM_DEST-1:0]                         express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                         preempt_map_q;
 
   // frame FIFOs
   qm_frame_t                                           frame_in;
@@ -58,6 +63,7 @@ module arn_qm_expand
   frame_level_t [NUM_COPY_FIFOS-1:0]                   level_q;
   port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_mask_q;
   port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_clear;
+  tclass_t      [FRAME_FIFO_DEPTH-1:0]                 reserved_class_q;
   entry_mask_t  [NUM_COPY_FIFOS-1:0]                   age_upper;
   port_mask_t   [NUM_COPY_FIFOS-1:0]                   head_mask;
   logic         [NUM_COPY_FIFOS-1:0]                   head_picked;
@@ -106,9 +112,11 @@ module arn_qm_expand
     if (!core_rst_n) begin
       reserved_map_q <= RESERVED_MAP_RESET;
       express_map_q  <= '0;
+      preempt_map_q  <= '0;
     end else begin
       reserved_map_q <= {NUM_DEST{regs_exp_priority_mask}};
       express_map_q  <= express_map;
+      preempt_map_q  <= sch_qm_pmac_mask;
     end
   end
 
@@ -191,6 +199,14 @@ module arn_qm_expand
           copy_mask_q[f][e] <= copy_mask_q[f][e] & ~copy_clear[f][e];
         end
       end
+
+      if (f == COPY_RESERVED) begin : g_class
+        always_ff @(posedge core_clk) begin
+          if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
+            reserved_class_q[e] <= frame_in.tclass;
+          end
+        end
+      end
     end
 
     arn_flop_array #(
@@ -215,31 +231,40 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Copy pick, round robin over ports
   // ---------------------------------------------------------------------------
-  // Each port takes the oldest copy it has in the reserved FIFO, else in the
-  // express FIFO, else in the bulk FIFO. Age runs from the read pointer.
+  // Each port takes its oldest reserved copy of a class express at the
+  // port, else its oldest express copy, else its oldest reserved copy of a
+  // preemptable class, else its oldest bulk copy. Age runs from the read
+  // pointer.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
       entry_mask_t [NUM_COPY_FIFOS-1:0] column;
-      entry_mask_t [NUM_COPY_FIFOS-1:0] oldest;
+      entry_mask_t [PICK_GROUPS-1:0]    group;
+      entry_mask_t [PICK_GROUPS-1:0]    oldest;
       for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-        entry_mask_t upper;
-        entry_mask_t pool;
         for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
           column[f][e] = copy_mask_q[f][e][p];
         end
-        upper     = column[f] & age_upper[f];
-        pool      = (upper != '0) ? upper : column[f];
-        oldest[f] = pool & (~pool + 1'b1);
       end
-      if (column[COPY_RESERVED] != '0) begin
-        port_fifo[p]  = COPY_RESERVED;
-        port_entry[p] = oldest[COPY_RESERVED];
-      end else if (column[COPY_EXPRESS] != '0) begin
-        port_fifo[p]  = COPY_EXPRESS;
-        port_entry[p] = oldest[COPY_EXPRESS];
-      end else begin
-        port_fifo[p]  = COPY_BULK;
-        port_entry[p] = oldest[COPY_BULK];
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        group[0][e] = column[COPY_RESERVED][e] && !preempt_map_q[p][reserved_class_q[e]];
+        group[2][e] = column[COPY_RESERVED][e] && preempt_map_q[p][reserved_class_q[e]];
+      end
+      group[1] = column[COPY_EXPRESS];
+      group[3] = column[COPY_BULK];
+      for (int g = 0; g < PICK_GROUPS; g++) begin
+        entry_mask_t upper;
+        entry_mask_t pool;
+        upper     = group[g] & age_upper[GROUP_FIFO[g]];
+        pool      = (upper != '0) ? upper : group[g];
+        oldest[g] = pool & (~pool + 1'b1);
+      end
+      port_fifo[p]  = COPY_BULK;
+      port_entry[p] = oldest[3];
+      for (int g = PICK_GROUPS - 2; g >= 0; g--) begin
+        if (group[g] != '0) begin
+          port_fifo[p]  = GROUP_FIFO[g];
+          port_entry[p] = oldest[g];
+        end
       end
       port_early[p] = (column[COPY_RESERVED] != '0) || (column[COPY_EXPRESS] != '0);
       port_ready[p] = port_early[p] || (column[COPY_BULK] != '0);

@@ -18,6 +18,8 @@ module arn_qm_expand_checker
   input logic         [NUM_COPY_FIFOS-1:0][ENTRY_W-1:0]               rd_ptr_q,
   input frame_level_t [NUM_COPY_FIFOS-1:0]                            level_q,
   input port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      copy_mask_q,
+  input tclass_t      [FRAME_FIFO_DEPTH-1:0]                          reserved_class_q,
+  input class_mask_t  [NUM_DEST-1:0]                                  preempt_map_q,
   input logic                                                         pick_go,
   input port_t                                                        pick_port,
   input copy_fifo_t                                                   pick_fifo,
@@ -31,16 +33,25 @@ module arn_qm_expand_checker
   // Reference state
   // ---------------------------------------------------------------------------
   // Ages are counted from the read pointer here, apart from the design's
-  // thermometer search.
+  // thermometer search. A copy's rank at its port is 3 for a reserved copy
+  // of an express class, 2 for an express copy, 1 for a reserved copy of a
+  // preemptable class and 0 for a bulk copy.
   int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic free_has_copy;
   logic pick_has_copy;
   logic pick_oldest;
-  logic pick_fifo_first;
+  logic pick_rank_first;
   logic pick_early_first;
   logic early_waiting;
   logic pick_q_held;
+
+  function automatic int rank(int fifo, int entry);
+    if (fifo == int'(COPY_RESERVED)) begin
+      return preempt_map_q[pick_port][reserved_class_q[entry]] ? 1 : 3;
+    end
+    return (fifo == int'(COPY_EXPRESS)) ? 2 : 0;
+  endfunction
 
   always_comb begin
     free_has_copy    = 1'b0;
@@ -59,16 +70,19 @@ module arn_qm_expand_checker
       end
     end
 
-    pick_has_copy    = copy_mask_q[pick_fifo][pick_entry][pick_port];
-    pick_oldest      = 1'b1;
-    pick_fifo_first  = 1'b1;
-    for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-      if (copy_mask_q[pick_fifo][e][pick_port] && (age[pick_fifo][e] < age[pick_fifo][pick_entry])) begin
-        pick_oldest = 1'b0;
-      end
-      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-        if ((f > int'(pick_fifo)) && copy_mask_q[f][e][pick_port]) begin
-          pick_fifo_first = 1'b0;
+    pick_has_copy   = copy_mask_q[pick_fifo][pick_entry][pick_port];
+    pick_oldest     = 1'b1;
+    pick_rank_first = 1'b1;
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        if (copy_mask_q[f][e][pick_port]) begin
+          if (rank(f, e) > rank(int'(pick_fifo), int'(pick_entry))) begin
+            pick_rank_first = 1'b0;
+          end
+          if ((f == int'(pick_fifo)) && (rank(f, e) == rank(f, int'(pick_entry)))
+              && (age[f][e] < age[f][pick_entry])) begin
+            pick_oldest = 1'b0;
+          end
         end
       end
     end
@@ -131,12 +145,12 @@ module arn_qm_expand_checker
   a_pick_oldest :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     pick_go |-> pick_oldest)
-  else $error("pick passed an older copy to the same port in the same FIFO");
+  else $error("pick passed an older copy of the same rank to the same port");
 
-  a_pick_fifo_order :
+  a_pick_rank_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    pick_go |-> pick_fifo_first)
-  else $error("pick passed a copy to the same port in an earlier FIFO");
+    pick_go |-> pick_rank_first)
+  else $error("pick passed a copy of higher rank to the same port");
 
   a_pick_bulk_last :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
