@@ -33,12 +33,11 @@ module arn_qm_expand
   input  logic                                         link_exp_copy_take
 );
 
-  localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
-  localparam int                         ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
-
-  localparam int                         PICK_GROUPS        = 4;
-  localparam copy_fifo_t [PICK_GROUPS-1:0] GROUP_FIFO      = {COPY_BULK, COPY_RESERVED, COPY_EXPRESS,
-                                                                COPY_RESERVED};
+  localparam class_mask_t [NUM_DEST-1:0]    RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
+  localparam int                            ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
+  localparam int                            PICK_GROUPS        = 4;
+  localparam copy_fifo_t [PICK_GROUPS-1:0]  GROUP_FIFO         = {COPY_BULK, COPY_RESERVED,
+                                                                  COPY_EXPRESS, COPY_RESERVED};
 
   typedef logic [ENTRY_W-1:0]          entry_t;
   typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
@@ -231,10 +230,9 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Copy pick, round robin over ports
   // ---------------------------------------------------------------------------
-  // Each port takes its oldest reserved copy of a class express at the
-  // port, else its oldest express copy, else its oldest reserved copy of a
-  // preemptable class, else its oldest bulk copy. Age runs from the read
-  // pointer.
+  // Oldest copy of each port's first group. A reserved copy of a class the
+  // port preempts goes behind its express copies, so a burst of such copies
+  // cannot hold an express frame back.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
       entry_mask_t [NUM_COPY_FIFOS-1:0] column;
@@ -271,16 +269,16 @@ module arn_qm_expand
     end
   end
 
-  // Ports with reserved or express copies go first. Bulk copies have no
-  // latency bound and would otherwise delay express copies to other ports.
+  // Ports with reserved or express copies go first, so bulk copies to
+  // other ports never delay them.
   assign pick_pool   = (port_early != '0) ? port_early : port_ready;
   assign pick_upper  = pick_pool & rr_upper_q;
   assign pick_first  = (pick_upper != '0) ? pick_upper : pick_pool;
   assign pick_onehot = pick_first & (~pick_first + 1'b1);
   assign pick_go     = (pick_pool != '0) && (!pick_valid_q || load_e);
 
-  // Entry numbers are encoded per port, beside the round robin, so the pick
-  // only selects among them.
+  // Entries are encoded per port beside the round robin, to keep the
+  // encoder off the pick path.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
       port_index[p] = '0;

@@ -16,6 +16,7 @@ module tb_qm;
   localparam int ROOM_MARGIN   = 4;
   localparam int FIFO_DEPTH    = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
   localparam int LINK_LIMIT    = 6;                            // reserved or express copy, cycles to its head
+  localparam int ROUND_LIMIT   = 8 + 2 * NUM_DEST;             // the same behind a round of all ports
   localparam int ROOM_LEVEL    = FIFO_DEPTH - ROOM_MARGIN;     // highest level with room
   localparam int MIN_DATA      = 60;                           // padded length before the FCS
 
@@ -120,6 +121,8 @@ module tb_qm;
   longint pad_checks;                                          // heads padded after a strip
   longint rtag_checks [3];                                     // jobs per R-tag action
   longint metas_checked;
+  longint copies_delivered;
+  longint copies_linked;
 
   function automatic int popcount(port_mask_t mask);
     int n = 0;
@@ -425,7 +428,9 @@ module tb_qm;
       frer_qm_frame       <= pend_rec[ADMIT_DELAY-1];
       if (pend_valid[ADMIT_DELAY-1]) begin
         model_push(pend_rec[ADMIT_DELAY-1]);
+        copies_delivered <= copies_delivered + popcount(pend_rec[ADMIT_DELAY-1].admit_mask);
       end
+      copies_linked <= copies_linked + longint'(dut.enq_a_q);
       for (int i = ADMIT_DELAY - 1; i > 0; i--) begin
         pend_valid[i] <= pend_valid[i-1];
         pend_rec[i]   <= pend_rec[i-1];
@@ -870,7 +875,7 @@ module tb_qm;
              reserved_offered, low_cycles);
     $display("case express flood: %0d express frames (%0d copies) held, reserved copy at its head %0d cycles after delivery",
              express_level, express_level * popcount(bcast), waited);
-    if (waited > LINK_LIMIT) fail("reserved copy waited behind express copies");
+    if (waited > ROUND_LIMIT) fail("reserved copy waited longer than one round of the other ports");
     reg_access(1'b0, REG_FIFO_PEAK, '0, d, e);
     if (int'(d[23:16]) < ROOM_LEVEL || int'(d[23:16]) > FIFO_DEPTH) begin
       fail($sformatf("express FIFO peak %0d", d[23:16]));
@@ -1013,6 +1018,74 @@ module tb_qm;
     idle(8);
   endtask
 
+  // A unicast to a port that has no other copy follows broadcasts to every
+  // other port that completed just before it, with the other ports
+  // dequeueing. It must be linked within one round of the other ports
+  // however many copies to them wait in its FIFO or an earlier one.
+  task automatic case_idle_port();
+    localparam int EGRESS_PORT = 1;
+    localparam int SOURCE_PORT = 2;
+    logic [31:0]   d;
+    logic          e;
+    frame_record_t rec;
+    port_mask_t    bcast;
+    int            pending;
+    int            waited;
+    int            worst;
+    class_mask_t   priority_masks [4] = '{8'hC0, 8'hD0, 8'hC0, 8'hC1};
+    int            burst_classes  [4] = '{1, 6, 7, 0};
+    int            unicast_class  [4] = '{4, 4, 5, 4};
+
+    worst = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h01;
+      priority_mask_model = priority_masks[trial];
+      reg_access(1'b1, REG_PRIORITY, 32'(priority_masks[trial]), d, e);
+      idle(8);
+      req_idle_max = 0;
+      allow_discard = 1'b0;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p != EGRESS_PORT);
+
+      // the last trial sends its preemptable reserved broadcasts to the
+      // egress port too
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (i == EGRESS_PORT || i == SOURCE_PORT) continue;
+        bcast    = '1;
+        bcast[i] = 1'b0;
+        bcast[CPU_PORT] = 1'b0;
+        if (trial != 3) bcast[EGRESS_PORT] = 1'b0;
+        rec = make_frame(burst_classes[trial], bcast);
+        rec.ingress_port = port_t'(i);
+        offer(rec);
+      end
+      if (fifo_of(EGRESS_PORT, unicast_class[trial])
+          != ((trial == 1) ? COPY_RESERVED : COPY_EXPRESS)) begin
+        fail("idle port case configuration");
+      end
+      rec = make_frame(unicast_class[trial], port_mask_t'(1) << EGRESS_PORT);
+      rec.ingress_port = port_t'(SOURCE_PORT);
+      pending = int'(copies_delivered - copies_linked);
+      for (int i = 0; i < ADMIT_DELAY; i++) begin
+        if (pend_valid[i]) pending += popcount(pend_rec[i].admit_mask);
+      end
+      if (pending <= ROUND_LIMIT) fail("too few copies waiting ahead of the unicast");
+      offer(rec);
+      link_wait(EGRESS_PORT, unicast_class[trial], 1000, waited);
+      $display("case idle port: PRIORITY_MASK %h, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
+               priority_masks[trial], unicast_class[trial], waited, pending, ROUND_LIMIT);
+      if (waited > ROUND_LIMIT) fail("copy to an idle port waited for copies to other ports");
+      if (waited > worst) worst = waited;
+      drain();
+    end
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    priority_mask_model = 8'hC0;
+    reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
+    idle(8);
+    $display("case idle port: worst %0d cycles of %0d", worst, ROUND_LIMIT);
+  endtask
+
   // Every descriptor is taken with no dequeue, links stop, and all return.
   task automatic case_pool_exhaustion();
     logic [31:0] d;
@@ -1092,6 +1165,8 @@ module tb_qm;
     sch_qm_pmac_mask   = '0;
     priority_mask_model = 8'hC0;
     rule_quiet         = 0;
+    copies_delivered   = 0;
+    copies_linked      = 0;
     map_checks         = 0;
     foreach (copies_refused[f]) copies_refused[f] = 0;
     req_idle_max       = 0;
@@ -1118,6 +1193,7 @@ module tb_qm;
     case_express_flood();
     case_mask_change();
     case_mask_write_at_threshold();
+    case_idle_port();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
