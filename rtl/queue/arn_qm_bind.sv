@@ -53,7 +53,7 @@ bind arn_qm_expand arn_qm_expand_checker #(
   .rd_ptr_q         (rd_ptr_q),
   .level_q          (level_q),
   .copy_mask_q      (copy_mask_q),
-  .reserved_class_q (reserved_class_q),
+  .entry_class_q    (entry_class_q),
   .preempt_map_q    (preempt_map_q),
   .pick_go          (pick_go),
   .pick_port        (pick_port),

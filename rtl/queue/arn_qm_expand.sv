@@ -35,9 +35,6 @@ module arn_qm_expand
 
   localparam class_mask_t [NUM_DEST-1:0]    RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
   localparam int                            ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
-  localparam int                            PICK_GROUPS        = 4;
-  localparam copy_fifo_t [PICK_GROUPS-1:0]  GROUP_FIFO         = {COPY_BULK, COPY_RESERVED,
-                                                                  COPY_EXPRESS, COPY_RESERVED};
 
   typedef logic [ENTRY_W-1:0]          entry_t;
   typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
@@ -62,17 +59,31 @@ module arn_qm_expand
   frame_level_t [NUM_COPY_FIFOS-1:0]                   level_q;
   port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_mask_q;
   port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_clear;
-  tclass_t      [FRAME_FIFO_DEPTH-1:0]                 reserved_class_q;
+  tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] entry_class_q;
   entry_mask_t  [NUM_COPY_FIFOS-1:0]                   age_upper;
   port_mask_t   [NUM_COPY_FIFOS-1:0]                   head_mask;
   logic         [NUM_COPY_FIFOS-1:0]                   head_picked;
   qm_frame_t    [NUM_COPY_FIFOS-1:0]                   entry_data;
 
+  // queue choice per port
+  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]     held;
+  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]     arriving;
+  logic         [NUM_DEST-1:0]                         select_valid;
+  tclass_t      [NUM_DEST-1:0]                         select_class;
+  copy_fifo_t   [NUM_DEST-1:0]                         select_fifo;
+  logic         [NUM_DEST-1:0]                         rest_valid;
+  tclass_t      [NUM_DEST-1:0]                         rest_class;
+  copy_fifo_t   [NUM_DEST-1:0]                         rest_fifo;
+  logic         [NUM_DEST-1:0]                         select_valid_q;
+  tclass_t      [NUM_DEST-1:0]                         select_class_q;
+  copy_fifo_t   [NUM_DEST-1:0]                         select_fifo_q;
+
   // copy pick
-  copy_fifo_t   [NUM_DEST-1:0]                         port_fifo;
+  entry_mask_t  [NUM_DEST-1:0]                         port_match;
   entry_mask_t  [NUM_DEST-1:0]                         port_entry;
   entry_t       [NUM_DEST-1:0]                         port_index;
   port_mask_t                                          port_ready;
+  port_mask_t                                          port_single;
   port_mask_t                                          port_early;
   port_mask_t                                          pick_pool;
   port_mask_t                                          pick_upper;
@@ -94,6 +105,31 @@ module arn_qm_expand
   qm_copy_t                                            copy_next;
   vlan_action_t                                        vlan_next;
   rtag_action_t                                        rtag_next;
+
+  function automatic tclass_t top_class(class_mask_t classes);
+    top_class = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (classes[c]) begin
+        top_class = tclass_t'(c);
+      end
+    end
+  endfunction
+
+  // Reserved copies of a class the port does not preempt, then express
+  // copies, then reserved copies of a preemptable class, highest class
+  // first in each, then bulk copies in FIFO order. A burst of preemptable
+  // reserved copies therefore cannot hold back an express frame.
+  function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
+                                                       logic bulk, class_mask_t preempt);
+    if ((reserved & ~preempt) != '0) begin
+      return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
+    end else if (express != '0) begin
+      return {1'b1, top_class(express), COPY_EXPRESS};
+    end else if (reserved != '0) begin
+      return {1'b1, top_class(reserved), COPY_RESERVED};
+    end
+    return {bulk, tclass_t'(0), COPY_BULK};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Class maps for admission
@@ -199,11 +235,9 @@ module arn_qm_expand
         end
       end
 
-      if (f == COPY_RESERVED) begin : g_class
-        always_ff @(posedge core_clk) begin
-          if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
-            reserved_class_q[e] <= frame_in.tclass;
-          end
+      always_ff @(posedge core_clk) begin
+        if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
+          entry_class_q[f][e] <= frame_in.tclass;
         end
       end
     end
@@ -228,44 +262,89 @@ module arn_qm_expand
   assign exp_regs_overflow = |(fifo_wr_valid & ~fifo_wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Copy pick, round robin over ports
+  // Queue choice per port
   // ---------------------------------------------------------------------------
-  // Oldest copy of each port's first group. A reserved copy of a class the
-  // port preempts goes behind its express copies, so a burst of such copies
-  // cannot hold an express frame back.
+  // A frame written in this cycle is counted at once.
+  always_comb begin
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        held[f][p]     = '0;
+        arriving[f][p] = '0;
+        for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+          if (copy_mask_q[f][e][p]) begin
+            held[f][p][(f == int'(COPY_BULK)) ? '0 : entry_class_q[f][e]] = 1'b1;
+          end
+        end
+        if (fifo_push[f] && fifo_wr_mask[f][p]) begin
+          arriving[f][p][(f == int'(COPY_BULK)) ? '0 : frame_in.tclass] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Each port's choice is made with its present queue and without it. The
+  // second is kept when this cycle's pick takes that queue's last copy, so
+  // the registered choice is always exact and no cycle is lost.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
-      entry_mask_t [NUM_COPY_FIFOS-1:0] column;
-      entry_mask_t [PICK_GROUPS-1:0]    group;
-      entry_mask_t [PICK_GROUPS-1:0]    oldest;
+      class_mask_t [NUM_COPY_FIFOS-1:0] rest;
+      class_mask_t [NUM_COPY_FIFOS-1:0] pending;
       for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-        for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-          column[f][e] = copy_mask_q[f][e][p];
+        pending[f] = held[f][p] | arriving[f][p];
+        rest[f]    = held[f][p];
+        if (select_fifo_q[p] == copy_fifo_t'(f)) begin
+          rest[f][select_class_q[p]] = 1'b0;
+        end
+        rest[f] = rest[f] | arriving[f][p];
+      end
+      {select_valid[p], select_class[p], select_fifo[p]}
+        = choose_queue(pending[COPY_RESERVED], pending[COPY_EXPRESS], pending[COPY_BULK] != '0,
+                       preempt_map_q[p]);
+      {rest_valid[p], rest_class[p], rest_fifo[p]}
+        = choose_queue(rest[COPY_RESERVED], rest[COPY_EXPRESS], rest[COPY_BULK] != '0,
+                       preempt_map_q[p]);
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      select_valid_q <= '0;
+      select_class_q <= '0;
+      select_fifo_q  <= {NUM_DEST{COPY_BULK}};
+    end else begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (pick_go && pick_onehot[p] && port_single[p]) begin
+          select_valid_q[p] <= rest_valid[p];
+          select_class_q[p] <= rest_class[p];
+          select_fifo_q[p]  <= rest_fifo[p];
+        end else begin
+          select_valid_q[p] <= select_valid[p];
+          select_class_q[p] <= select_class[p];
+          select_fifo_q[p]  <= select_fifo[p];
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy pick, round robin over ports
+  // ---------------------------------------------------------------------------
+  // oldest copy of each port's queue
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      entry_mask_t upper;
+      entry_mask_t pool;
       for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-        group[0][e] = column[COPY_RESERVED][e] && !preempt_map_q[p][reserved_class_q[e]];
-        group[2][e] = column[COPY_RESERVED][e] && preempt_map_q[p][reserved_class_q[e]];
+        port_match[p][e] = select_valid_q[p] && copy_mask_q[select_fifo_q[p]][e][p]
+                           && ((select_fifo_q[p] == copy_fifo_t'(COPY_BULK))
+                               || (entry_class_q[select_fifo_q[p]][e] == select_class_q[p]));
       end
-      group[1] = column[COPY_EXPRESS];
-      group[3] = column[COPY_BULK];
-      for (int g = 0; g < PICK_GROUPS; g++) begin
-        entry_mask_t upper;
-        entry_mask_t pool;
-        upper     = group[g] & age_upper[GROUP_FIFO[g]];
-        pool      = (upper != '0) ? upper : group[g];
-        oldest[g] = pool & (~pool + 1'b1);
-      end
-      port_fifo[p]  = COPY_BULK;
-      port_entry[p] = oldest[3];
-      for (int g = PICK_GROUPS - 2; g >= 0; g--) begin
-        if (group[g] != '0) begin
-          port_fifo[p]  = GROUP_FIFO[g];
-          port_entry[p] = oldest[g];
-        end
-      end
-      port_early[p] = (column[COPY_RESERVED] != '0) || (column[COPY_EXPRESS] != '0);
-      port_ready[p] = port_early[p] || (column[COPY_BULK] != '0);
+      upper          = port_match[p] & age_upper[select_fifo_q[p]];
+      pool           = (upper != '0) ? upper : port_match[p];
+      port_entry[p]  = pool & (~pool + 1'b1);
+      port_ready[p]  = (port_match[p] != '0);
+      port_single[p] = ((port_match[p] & (port_match[p] - 1'b1)) == '0);
+      port_early[p]  = port_ready[p] && (select_fifo_q[p] != COPY_BULK);
     end
   end
 
@@ -294,7 +373,7 @@ module arn_qm_expand
     pick_entry = '0;
     for (int p = 0; p < NUM_DEST; p++) begin
       pick_port  = pick_port | ({PORT_W{pick_onehot[p]}} & port_t'(p));
-      pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & port_fifo[p]));
+      pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & select_fifo_q[p]));
       pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
     end
   end
@@ -303,7 +382,7 @@ module arn_qm_expand
     for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
       for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
         for (int p = 0; p < NUM_DEST; p++) begin
-          copy_clear[f][e][p] = pick_go && pick_onehot[p] && (port_fifo[p] == copy_fifo_t'(f))
+          copy_clear[f][e][p] = pick_go && pick_onehot[p] && (select_fifo_q[p] == copy_fifo_t'(f))
                                 && port_entry[p][e];
         end
       end

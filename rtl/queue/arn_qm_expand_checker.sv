@@ -18,7 +18,7 @@ module arn_qm_expand_checker
   input logic         [NUM_COPY_FIFOS-1:0][ENTRY_W-1:0]               rd_ptr_q,
   input frame_level_t [NUM_COPY_FIFOS-1:0]                            level_q,
   input port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      copy_mask_q,
-  input tclass_t      [FRAME_FIFO_DEPTH-1:0]                          reserved_class_q,
+  input tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      entry_class_q,
   input class_mask_t  [NUM_DEST-1:0]                                  preempt_map_q,
   input logic                                                         pick_go,
   input port_t                                                        pick_port,
@@ -33,9 +33,10 @@ module arn_qm_expand_checker
   // Reference state
   // ---------------------------------------------------------------------------
   // Ages are counted from the read pointer here, apart from the design's
-  // thermometer search. A copy's rank at its port is 3 for a reserved copy
-  // of an express class, 2 for an express copy, 1 for a reserved copy of a
-  // preemptable class and 0 for a bulk copy.
+  // thermometer search. A copy's rank at its port is its group (3 for a
+  // reserved copy of an express class, 2 for an express copy, 1 for a
+  // reserved copy of a preemptable class, 0 for a bulk copy) and then its
+  // class, which bulk copies do not use.
   int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic free_has_copy;
@@ -48,9 +49,10 @@ module arn_qm_expand_checker
 
   function automatic int rank(int fifo, int entry);
     if (fifo == int'(COPY_RESERVED)) begin
-      return preempt_map_q[pick_port][reserved_class_q[entry]] ? 1 : 3;
+      return (preempt_map_q[pick_port][entry_class_q[fifo][entry]] ? 8 : 24)
+             + int'(entry_class_q[fifo][entry]);
     end
-    return (fifo == int'(COPY_EXPRESS)) ? 2 : 0;
+    return (fifo == int'(COPY_EXPRESS)) ? 16 + int'(entry_class_q[fifo][entry]) : 0;
   endfunction
 
   always_comb begin
@@ -142,15 +144,16 @@ module arn_qm_expand_checker
     pick_go |-> pick_has_copy)
   else $error("pick of a copy already taken");
 
+  // The queue was chosen a cycle before, under the PMAC_MASK of that cycle.
   a_pick_oldest :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    pick_go |-> pick_oldest)
+    pick_go && $stable(preempt_map_q) |-> pick_oldest)
   else $error("pick passed an older copy of the same rank to the same port");
 
   a_pick_rank_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    pick_go |-> pick_rank_first)
-  else $error("pick passed a copy of higher rank to the same port");
+    pick_go && $stable(preempt_map_q) |-> pick_rank_first)
+  else $error("pick passed a copy of a higher group or class to the same port");
 
   a_pick_bulk_last :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

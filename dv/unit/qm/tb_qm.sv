@@ -1018,11 +1018,13 @@ module tb_qm;
     idle(8);
   endtask
 
-  // A unicast to a port that has no other copy follows broadcasts to every
-  // other port that completed just before it, with the other ports
-  // dequeueing. It must be linked within one round of the other ports
-  // however many copies to them wait in its FIFO or an earlier one.
-  task automatic case_idle_port();
+  // A unicast follows broadcasts from every other port that completed just
+  // before it, with the other ports dequeueing. It must be linked within one
+  // round of the other ports however many copies to them wait in its FIFO or
+  // an earlier one, and ahead of copies of lower classes or preemptable
+  // reserved copies to its own port.
+  task automatic case_burst_ahead();
+    localparam int TRIALS      = 5;
     localparam int EGRESS_PORT = 1;
     localparam int SOURCE_PORT = 2;
     logic [31:0]   d;
@@ -1032,12 +1034,14 @@ module tb_qm;
     int            pending;
     int            waited;
     int            worst;
-    class_mask_t   priority_masks [4] = '{8'hC0, 8'hD0, 8'hC0, 8'hC1};
-    int            burst_classes  [4] = '{1, 6, 7, 0};
-    int            unicast_class  [4] = '{4, 4, 5, 4};
+    string         reach;
+    class_mask_t   priority_masks [TRIALS] = '{8'hC0, 8'hD0, 8'hC0, 8'hC1, 8'hC0};
+    int            burst_classes  [TRIALS] = '{1, 6, 7, 0, 1};
+    int            unicast_class  [TRIALS] = '{4, 4, 5, 4, 4};
+    bit            to_egress      [TRIALS] = '{0, 0, 0, 1, 1};
 
     worst = 0;
-    for (int trial = 0; trial < 4; trial++) begin
+    for (int trial = 0; trial < TRIALS; trial++) begin
       for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h01;
       priority_mask_model = priority_masks[trial];
@@ -1047,21 +1051,19 @@ module tb_qm;
       allow_discard = 1'b0;
       for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p != EGRESS_PORT);
 
-      // the last trial sends its preemptable reserved broadcasts to the
-      // egress port too
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (i == EGRESS_PORT || i == SOURCE_PORT) continue;
         bcast    = '1;
         bcast[i] = 1'b0;
         bcast[CPU_PORT] = 1'b0;
-        if (trial != 3) bcast[EGRESS_PORT] = 1'b0;
+        bcast[EGRESS_PORT] = to_egress[trial];
         rec = make_frame(burst_classes[trial], bcast);
         rec.ingress_port = port_t'(i);
         offer(rec);
       end
       if (fifo_of(EGRESS_PORT, unicast_class[trial])
           != ((trial == 1) ? COPY_RESERVED : COPY_EXPRESS)) begin
-        fail("idle port case configuration");
+        fail("burst ahead case configuration");
       end
       rec = make_frame(unicast_class[trial], port_mask_t'(1) << EGRESS_PORT);
       rec.ingress_port = port_t'(SOURCE_PORT);
@@ -1072,9 +1074,11 @@ module tb_qm;
       if (pending <= ROUND_LIMIT) fail("too few copies waiting ahead of the unicast");
       offer(rec);
       link_wait(EGRESS_PORT, unicast_class[trial], 1000, waited);
-      $display("case idle port: PRIORITY_MASK %h, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
-               priority_masks[trial], unicast_class[trial], waited, pending, ROUND_LIMIT);
-      if (waited > ROUND_LIMIT) fail("copy to an idle port waited for copies to other ports");
+      reach = to_egress[trial] ? " to every port" : "";
+      $display("case burst ahead: PRIORITY_MASK %h, class %0d broadcasts%s, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
+               priority_masks[trial], burst_classes[trial], reach,
+               unicast_class[trial], waited, pending, ROUND_LIMIT);
+      if (waited > ROUND_LIMIT) fail("unicast waited for copies to other ports or of lower rank");
       if (waited > worst) worst = waited;
       drain();
     end
@@ -1083,7 +1087,7 @@ module tb_qm;
     priority_mask_model = 8'hC0;
     reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
     idle(8);
-    $display("case idle port: worst %0d cycles of %0d", worst, ROUND_LIMIT);
+    $display("case burst ahead: worst %0d cycles of %0d", worst, ROUND_LIMIT);
   endtask
 
   // Every descriptor is taken with no dequeue, links stop, and all return.
@@ -1193,7 +1197,7 @@ module tb_qm;
     case_express_flood();
     case_mask_change();
     case_mask_write_at_threshold();
-    case_idle_port();
+    case_burst_ahead();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
