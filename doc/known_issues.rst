@@ -55,17 +55,6 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``top-large-residence_express_burst``
-     - Twelve ports, PMAC_MASK 0x01 on every port. A class-4 unicast, express
-       at its egress port but outside PRIORITY_MASK, waits in the express
-       frame FIFO behind the 121 copies of eleven class-1 broadcasts that
-       completed in the 40 ns before it, and its worst residence over eight
-       trials is 688.6 ns against 381.1 ns (seed 1). The express FIFO keeps
-       the order of delivery whatever the class, and expansion takes one
-       copy a cycle at most. Classes with time-critical express
-       streams belong in PRIORITY_MASK (Arnhem-TSN Queue Manager, section
-       2.3), and the class-7 case of ``top-large.residence_reserved_burst``
-       passes.
    * - ``top-default-gate_start_burst``
      - Class 5 opens on all eight ports at once while a 1,518-byte
        preemptable frame is on every port's line, with a window that just
@@ -583,19 +572,17 @@ not fixed.
 -------------------------------
 
 * Writing PRIORITY_MASK or a port's PMAC_MASK while frames wait in the
-  express or bulk frame FIFO can reorder copies of a queue that moves to a
-  FIFO expanded earlier (Arnhem-TSN Queue Manager, section 2.4).
-* An express copy of a class outside PRIORITY_MASK waits in expansion for
-  every reserved and express copy delivered before it, at up to two cycles
-  each, so for such a class the residence target is not a bound. With
-  PMAC_MASK 0x01 on every port of the twelve-port build, eleven class-1
-  broadcasts completing in the 40 ns before a class-4 unicast put 121
-  express copies ahead of it, and its residence is 688.6 ns against
-  381.1 ns (``make top-large.residence_express_burst``, listed in section
-  1). The rule for software sets every class with time-critical express
-  streams in PRIORITY_MASK (Arnhem-TSN Queue Manager, section 2.3), and a
-  class-7 unicast behind the same burst meets the target (``make
-  top-large.residence_reserved_burst``).
+  express or bulk frame FIFO can reorder copies of a queue that moves to an
+  earlier group in another FIFO (Arnhem-TSN Queue Manager, section 2.4).
+* A frame FIFO frees its entries from the head. A port takes a reserved or
+  express copy only after its copies of earlier groups and higher classes
+  (Arnhem-TSN Queue Manager, section 2.3), so an entry at the head of the
+  reserved or express FIFO waits while such copies to one of its ports keep
+  coming, and the entries behind it keep their room even when all their
+  copies are linked. During such a burst the FIFO's room falls earlier than
+  its count of waiting copies needs, and copies of that FIFO to every port
+  can be refused sooner than with expansion in delivery order. This is
+  derived and not run.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327
@@ -610,17 +597,17 @@ not fixed.
 * The latency terms of the selection-to-pins path (Egress Scheduler,
   section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
   and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
-  worst measured residence is 172.9 ns (``make top-default.residence_busy``)
-  and 220.0 ns at twelve ports behind 132 bulk copies
+  worst measured residence is 175.5 ns (``make top-default.residence_busy``)
+  and 213.3 ns at twelve ports behind 132 bulk copies
   (``make top-large.residence_burst``). These figures are derived from the
   documents and not run. With every other port transmitting, the worst
-  measured residence is 186.9 ns at eight ports and 191.4 ns at twelve
+  measured residence is 186.6 ns at eight ports and 203.9 ns at twelve
   (``make top-default.residence_loaded`` and ``make
   top-large.residence_loaded``, seed 1). The other channels start their
   frames at random times there, not in the cycle of the express frame's
-  start, and the worst lies about 12 core cycles above the residence with
-  quiet ports, against the 103 cycles of both arbitration terms at twelve
-  ports, so those terms were not reached.
+  start, and the whole residence at twelve ports is shorter than the 103
+  cycles (228.9 ns) of both arbitration terms, so those terms were not
+  reached.
 * A frame delivered to a full frame FIFO, which admission prevents, would be
   lost with its cells. Only a flag and an assertion catch it.
 * An event prepared before a configuration change was planned takes

@@ -77,9 +77,13 @@ Each FIFO has ``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build, 29
 in the twelve-port build), one entry per frame. The burst it is sized for is
 ``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
 while earlier frames are still being expanded, plus four frames in the
-admission pipeline. Each FIFO is an ``arn_fifo``, whose flop array keeps a
-FIFO of the twelve-port build, which holds more than 4,096 bits, in slices
-under the layout flow's array limit.
+admission pipeline. The frame fields of each FIFO are kept in an
+``arn_flop_array``, which keeps a FIFO of the twelve-port build, more than
+4,096 bits, in slices under the layout flow's array limit. The copies of
+each entry that are still to be linked are kept in a mask register beside
+it. An entry is freed from the head of its FIFO once every copy has been
+picked and read, so an entry whose copies are done keeps its place until
+the entries ahead of it are freed.
 
 The room bit of a FIFO is decoded from its own level in the present cycle, so
 a copy admitted on a high bit seen three cycles or less before its frame
@@ -91,43 +95,74 @@ copies.
 2.3 Expansion and residence
 ---------------------------
 
-Expansion takes, at copy granularity, the reserved FIFO whenever it holds a
-frame, then the express FIFO, then the bulk FIFO. A reserved copy that
-arrives while an express or bulk broadcast frame is half expanded therefore
-overtakes the rest of it. The copies of one entry are linked in port order,
-lowest port first. While descriptors are free, each copy takes one access
-cycle and a dequeue can take every other access cycle, so each costs at most
-two cycles. A frame delivered in cycle ``n`` with no copy ahead shows its
-first copy in ``qm_sch_head_valid`` in cycle ``n + 4`` when no dequeue takes
-the access cycle, and each further copy one cycle later.
+Expansion picks one copy a cycle. Each port chooses one of its queues from
+the first group in the following table that holds a copy to it, and offers
+the oldest copy of that queue. The age of a copy is the position of its
+frame in its FIFO.
 
-A reserved copy waits only for the reserved copies delivered before it and
-the one copy already expanded. An express copy also waits for every express
-copy delivered before it. With ``k`` such copies ahead, the one already
-expanded included, a copy delivered in cycle ``n`` shows at its queue head by
-cycle ``n + 4 + 2k``. The residence
-target of an express frame (120 core cycles plus 143 byte times) holds only
-while these ``2k`` cycles fit in the part of the target that the path from
-selection to the pins leaves (Egress Scheduler, section 6.2.3). Classes that
-carry reserved or time-critical express streams must therefore be set in
-PRIORITY_MASK, where only reserved copies count in ``k``. An express class
-outside PRIORITY_MASK can wait behind best-effort express broadcasts. For
-example, with PMAC_MASK 0x01 on every port of the default build, 13 class-1
-broadcasts completing together put 91 express copies ahead of a class-4
-unicast.
+===== ============================================== ======================
+Group Copies to the port                             Queue chosen
+===== ============================================== ======================
+1     Reserved, class clear in the port's PMAC_MASK  Highest class
+2     Express                                        Highest class
+3     Reserved, class set in the port's PMAC_MASK    Highest class
+4     Bulk                                           Oldest copy, any class
+===== ============================================== ======================
+
+The choice is registered. It is made both with and without the queue chosen
+before, so the pick that takes the last copy of a queue hands over to the
+next queue in the following cycle. One port is picked a cycle, round robin
+over the ports that offer a reserved or express copy. A port that offers a
+bulk copy is picked only while no port offers a reserved or express one.
+The pick is registered, and the entry is read and the descriptor built in
+the next cycle. The copies of one frame are therefore linked in the order in
+which their ports come up.
+
+While descriptors are free, each copy takes one access cycle and a dequeue
+can take every other access cycle. A frame delivered in cycle ``n`` with no
+copy picked ahead of it shows its copy in ``qm_sch_head_valid`` in cycle
+``n + 5`` when no dequeue takes the access cycle. Each copy linked before
+it adds at most two cycles and a dequeue in its own access cycle one, so
+with ``k`` copies linked before it the copy shows by cycle ``n + 6 + 2k``.
+
+A reserved or express copy that its port offers from the cycle after its
+delivery is linked after at most ``NUM_DEST + 1`` other copies, the two
+already picked and one for every other port. It therefore shows at its
+queue head by cycle ``n + 8 + 2 x NUM_DEST``, 26 cycles (57.8 ns) in the
+default build and 34 cycles (75.6 ns) in the twelve-port build, however
+many copies to other ports wait in any FIFO. A copy that its port does not
+offer at once waits one such round for every copy that the port offers
+before it. These are the older copies of its queue and the copies of a
+higher class of its group or of an earlier group, also those that arrive
+while it waits. For an express frame they are reserved frames of express
+classes, express frames of higher classes and older express frames of its
+own class to the same port, so its expansion wait depends neither on the
+traffic to other ports, nor on lower classes, nor on PRIORITY_MASK. For
+example, in the twelve-port build, ten 64-byte broadcasts to every port but
+the egress port that complete just before a class-4 unicast put 100 copies
+in the express or the reserved FIFO, and the unicast still shows within 34
+cycles. So it does when eleven class-1 broadcasts to every port, its own
+included, complete just before it.
+
+Classes that carry reserved streams must be set in PRIORITY_MASK, so that
+their copies find room while other classes flood (section 2.2). Their meters
+keep the reserved FIFO from filling.
 
 2.4 Queue order
 ---------------
 
 Copies in one queue leave in the order in which their frames were delivered
-while the masks stand still, because every copy of one queue uses one FIFO.
-A write to PRIORITY_MASK or to a port's PMAC_MASK can move a queue to another
-FIFO. A move to a FIFO that is expanded later keeps the order. After a move to
-a FIFO that is expanded earlier (bulk to express or reserved, express to
-reserved), the next copies of the queue can overtake copies of it still in
-the FIFO it left. The masks must therefore be written while the express and
-bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when the order of the
-moved queues matters.
+while the masks stand still, because every copy of one queue is in one FIFO
+and one group, and each port takes the copies of a queue, and of the bulk
+group, oldest first. A write to PRIORITY_MASK or to a port's PMAC_MASK can
+move a queue to another FIFO or group. A move to a later group of section 2.3
+keeps the order, and so does a move between groups 1 and 3, because the group
+of a reserved copy follows the present PMAC_MASK. After a move to an earlier
+group in another FIFO (bulk to express or reserved, express to reserved of an
+express class), the next copies of the queue can overtake copies of it still
+in the FIFO it left. The masks must therefore be written while the express and
+bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when the order of the moved
+queues matters.
 
 3 Descriptors
 =============
@@ -314,8 +349,8 @@ Offset          Name          Access Reset        Description
 =============== ============= ====== ============ =============================================
 0x0000          PRIORITY_MASK RW     0x000000C0   Bits 7:0, classes whose copies to every port
                                                   go to the reserved FIFO. Every class that
-                                                  carries reserved or time-critical express
-                                                  streams must be set (section 2.3)
+                                                  carries reserved streams must be set
+                                                  (section 2.3)
 0x0004          STATUS        R      0x00000000   Bit 0, ready (``qm_init_done``)
 0x0008          ERRORS        RW1C   0x00000000   Bit 0 FIFO_OVERFLOW, a frame arrived at a full
                                                   frame FIFO and was lost. Bit 1 TS_LOST, a CPU
@@ -342,7 +377,11 @@ head length of every queue that shows a head against the edited length it
 computes from the edit rules. It places every copy by its own copy of the
 rule of section 2, and in every cycle checks the class maps against that rule
 once a change has had three cycles to settle, and the room bit of each FIFO
-against that FIFO's level. The run fails unless head lengths of every VLAN
+against that FIFO's level. A checker bound into ``arn_qm_expand`` asserts the
+occupancy of each frame FIFO, and that every pick takes a copy still to be
+linked, with no copy of an earlier group or a higher class of its group to
+that port waiting and no older copy of its queue, and a bulk copy only while
+no reserved or express copy waits. The run fails unless head lengths of every VLAN
 action and padded heads have been checked. The cases are listed below.
 
 ======================= =====================================================
@@ -371,7 +410,8 @@ express flood           Ports 1 to 7 preempting classes 0 to 3, express
                         broadcasts every cycle with a reserved unicast every
                         fourth. No reserved copy is refused, and a reserved
                         copy offered with the express FIFO past its threshold
-                        reaches its queue head within six cycles
+                        reaches its queue head within the bound of section
+                        2.3 (26 cycles)
 mask change             With the bulk FIFO at its room threshold, a port stops
                         preempting while express frames to it arrive every
                         cycle, at four offsets. No frame FIFO overflows and
@@ -383,6 +423,18 @@ mask write at threshold Every FIFO at its room threshold and, in three of
                         only when its own FIFO is past the threshold, the FIFO
                         past it refuses copies, no FIFO overflows and every
                         copy keeps its queue order
+burst ahead             PMAC_MASK 0x01 on every port and dequeues on every
+                        port but one. Broadcasts from six ports to every
+                        port but that one, their own and the CPU port
+                        complete one a cycle, then a unicast to it follows.
+                        It reaches its queue head within the bound of section
+                        2.3 (26 cycles) with class-1 broadcasts and a class-4
+                        unicast, PRIORITY_MASK 0xD0 with class-6 broadcasts
+                        and a class-4 unicast (both reserved), and class-7
+                        broadcasts and a class-5 unicast. So it does when the
+                        broadcasts also go to its port, with PRIORITY_MASK
+                        0xC1 and class 0 (reserved and preemptable there) and
+                        with class 1
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the
