@@ -374,15 +374,15 @@ The unit testbench ``dv/unit/qm`` runs with ``make unit-qm``. Its model keeps
 every queue in order and computes each descriptor and edit from the frame
 record. It checks every job, every CPU sideband word and, in every cycle, the
 head length of every queue that shows a head against the edited length it
-computes from the edit rules. It places every copy by its own copy of the
-rule of section 2, and in every cycle checks the class maps against that rule
-once a change has had three cycles to settle, and the room bit of each FIFO
-against that FIFO's level. A checker bound into ``arn_qm_expand`` asserts the
+computes from the edit rules. It places every copy by its own copy of the rule
+of section 2, and in every cycle checks the class maps against that rule once
+a change has had three cycles to settle, and the room bit of each FIFO against
+that FIFO's level. A checker bound into ``arn_qm_expand`` asserts the
 occupancy of each frame FIFO, and that every pick takes a copy still to be
 linked, with no copy of an earlier group or a higher class of its group to
 that port waiting and no older copy of its queue, and a bulk copy only while
-no reserved or express copy waits. The run fails unless head lengths of every VLAN
-action and padded heads have been checked. The cases are listed below.
+no reserved or express copy waits. The run fails unless head lengths of every
+VLAN action and padded heads have been checked. The cases are listed below.
 
 ======================= =====================================================
 Case                    Checks
