@@ -42,69 +42,69 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t  [NUM_DEST-1:0]                         express_map;
-  class_mask_t  [NUM_DEST-1:0]                         reserved_map_q;
-  class_mask_t  [NUM_DEST-1:0]                         express_map_q;
-  class_mask_t  [NUM_DEST-1:0]                         preempt_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              express_map;
+  class_mask_t  [NUM_DEST-1:0]                              reserved_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              preempt_map_q;
 
   // frame FIFOs
-  qm_frame_t                                           frame_in;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]                   fifo_wr_mask;
-  logic         [NUM_COPY_FIFOS-1:0]                   fifo_wr_valid;
-  logic         [NUM_COPY_FIFOS-1:0]                   fifo_wr_ready;
-  logic         [NUM_COPY_FIFOS-1:0]                   fifo_push;
-  logic         [NUM_COPY_FIFOS-1:0]                   fifo_pop;
-  entry_t       [NUM_COPY_FIFOS-1:0]                   wr_ptr_q;
-  entry_t       [NUM_COPY_FIFOS-1:0]                   rd_ptr_q;
-  frame_level_t [NUM_COPY_FIFOS-1:0]                   level_q;
-  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_mask_q;
-  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_clear;
-  tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] entry_class_q;
-  entry_mask_t  [NUM_COPY_FIFOS-1:0]                   age_upper;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]                   head_mask;
-  logic         [NUM_COPY_FIFOS-1:0]                   head_picked;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]                   entry_data;
+  qm_frame_t                                                frame_in;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                        fifo_wr_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_valid;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_ready;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_push;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_pop;
+  entry_t       [NUM_COPY_FIFOS-1:0]                        wr_ptr_q;
+  entry_t       [NUM_COPY_FIFOS-1:0]                        rd_ptr_q;
+  frame_level_t [NUM_COPY_FIFOS-1:0]                        level_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_mask_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_clear;
+  tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  entry_class_q;
+  entry_mask_t  [NUM_COPY_FIFOS-1:0]                        age_upper;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                        head_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                        head_picked;
+  qm_frame_t    [NUM_COPY_FIFOS-1:0]                        entry_data;
 
   // queue choice per port
-  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]     held;
-  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]     arriving;
-  logic         [NUM_DEST-1:0]                         select_valid;
-  tclass_t      [NUM_DEST-1:0]                         select_class;
-  copy_fifo_t   [NUM_DEST-1:0]                         select_fifo;
-  logic         [NUM_DEST-1:0]                         rest_valid;
-  tclass_t      [NUM_DEST-1:0]                         rest_class;
-  copy_fifo_t   [NUM_DEST-1:0]                         rest_fifo;
-  logic         [NUM_DEST-1:0]                         select_valid_q;
-  tclass_t      [NUM_DEST-1:0]                         select_class_q;
-  copy_fifo_t   [NUM_DEST-1:0]                         select_fifo_q;
+  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]          held;
+  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]          arriving;
+  logic         [NUM_DEST-1:0]                              select_valid;
+  tclass_t      [NUM_DEST-1:0]                              select_class;
+  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo;
+  logic         [NUM_DEST-1:0]                              rest_valid;
+  tclass_t      [NUM_DEST-1:0]                              rest_class;
+  copy_fifo_t   [NUM_DEST-1:0]                              rest_fifo;
+  logic         [NUM_DEST-1:0]                              select_valid_q;
+  tclass_t      [NUM_DEST-1:0]                              select_class_q;
+  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo_q;
 
   // copy pick
-  entry_mask_t  [NUM_DEST-1:0]                         port_match;
-  entry_mask_t  [NUM_DEST-1:0]                         port_entry;
-  entry_t       [NUM_DEST-1:0]                         port_index;
-  port_mask_t                                          port_ready;
-  port_mask_t                                          port_single;
-  port_mask_t                                          port_early;
-  port_mask_t                                          pick_pool;
-  port_mask_t                                          pick_upper;
-  port_mask_t                                          pick_first;
-  port_mask_t                                          pick_onehot;
-  port_mask_t                                          rr_upper_q;
-  logic                                                pick_go;
-  port_t                                               pick_port;
-  copy_fifo_t                                          pick_fifo;
-  entry_t                                              pick_entry;
-  logic                                                pick_valid_q;
-  port_t                                               pick_port_q;
-  copy_fifo_t                                          pick_fifo_q;
-  entry_t                                              pick_entry_q;
+  entry_mask_t  [NUM_DEST-1:0]                              port_match;
+  entry_mask_t  [NUM_DEST-1:0]                              port_entry;
+  entry_t       [NUM_DEST-1:0]                              port_index;
+  port_mask_t                                               port_ready;
+  port_mask_t                                               port_single;
+  port_mask_t                                               port_early;
+  port_mask_t                                               pick_pool;
+  port_mask_t                                               pick_upper;
+  port_mask_t                                               pick_first;
+  port_mask_t                                               pick_onehot;
+  port_mask_t                                               rr_upper_q;
+  logic                                                     pick_go;
+  port_t                                                    pick_port;
+  copy_fifo_t                                               pick_fifo;
+  entry_t                                                   pick_entry;
+  logic                                                     pick_valid_q;
+  port_t                                                    pick_port_q;
+  copy_fifo_t                                               pick_fifo_q;
+  entry_t                                                   pick_entry_q;
 
   // copy register
-  qm_frame_t                                           pick_frame;
-  logic                                                load_e;
-  qm_copy_t                                            copy_next;
-  vlan_action_t                                        vlan_next;
-  rtag_action_t                                        rtag_next;
+  qm_frame_t                                                pick_frame;
+  logic                                                     load_e;
+  qm_copy_t                                                 copy_next;
+  vlan_action_t                                             vlan_next;
+  rtag_action_t                                             rtag_next;
 
   function automatic tclass_t top_class(class_mask_t classes);
     top_class = '0;
