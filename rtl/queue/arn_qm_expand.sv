@@ -82,10 +82,13 @@ module arn_qm_expand
   entry_mask_t  [NUM_DEST-1:0]                              port_match;
   entry_mask_t  [NUM_DEST-1:0]                              port_entry;
   entry_t       [NUM_DEST-1:0]                              port_index;
-  port_mask_t                                               port_ready;
   port_mask_t                                               port_single;
   port_mask_t                                               port_early;
-  port_mask_t                                               pick_pool;
+  logic                                                     pick_early;
+  entry_t                                                   bulk_next;
+  entry_t                                                   bulk_entry;
+  port_mask_t                                               bulk_mask;
+  port_mask_t                                               bulk_first;
   port_mask_t                                               pick_upper;
   port_mask_t                                               pick_first;
   port_mask_t                                               pick_onehot;
@@ -117,10 +120,10 @@ module arn_qm_expand
 
   // Reserved copies of a class the port does not preempt, then express
   // copies, then reserved copies of a preemptable class, highest class
-  // first in each, then bulk copies in FIFO order. A burst of preemptable
-  // reserved copies therefore cannot hold back an express frame.
+  // first in each. A burst of preemptable reserved copies therefore cannot
+  // hold back an express frame.
   function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
-                                                       logic bulk, class_mask_t preempt);
+                                                       class_mask_t preempt);
     if ((reserved & ~preempt) != '0) begin
       return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
     end else if (express != '0) begin
@@ -128,7 +131,7 @@ module arn_qm_expand
     end else if (reserved != '0) begin
       return {1'b1, top_class(reserved), COPY_RESERVED};
     end
-    return {bulk, tclass_t'(0), COPY_BULK};
+    return {1'b0, tclass_t'(0), COPY_EXPRESS};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -196,12 +199,12 @@ module arn_qm_expand
     assign fifo_wr_ready[f] = (level_q[f] != FRAME_LEVEL_W'(FRAME_FIFO_DEPTH));
     assign fifo_push[f]     = fifo_wr_valid[f] && fifo_wr_ready[f];
 
-    // An entry leaves from the head once every copy is picked and the pick
-    // register has let go of it, so a frame whose copies finished early
-    // keeps its entry until the frames ahead of it are done.
+    // An entry leaves from the head once every copy is picked, at the
+    // earliest in the cycle its last pick is read. A frame whose copies
+    // finished early keeps its entry until the frames ahead of it are done.
     assign head_mask[f]   = copy_mask_q[f][rd_ptr_q[f]];
     assign head_picked[f] = pick_valid_q && (pick_fifo_q == copy_fifo_t'(f)) && (pick_entry_q == rd_ptr_q[f]);
-    assign fifo_pop[f]    = (level_q[f] != '0) && (head_mask[f] == '0) && !head_picked[f];
+    assign fifo_pop[f]    = (level_q[f] != '0) && (head_mask[f] == '0) && (!head_picked[f] || load_e);
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -264,19 +267,22 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Queue choice per port
   // ---------------------------------------------------------------------------
-  // A frame written in this cycle is counted at once.
+  // Reserved and express copies only. A frame written in this cycle is
+  // counted at once.
   always_comb begin
+    held     = '0;
+    arriving = '0;
     for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-      for (int p = 0; p < NUM_DEST; p++) begin
-        held[f][p]     = '0;
-        arriving[f][p] = '0;
-        for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-          if (copy_mask_q[f][e][p]) begin
-            held[f][p][(f == int'(COPY_BULK)) ? '0 : entry_class_q[f][e]] = 1'b1;
+      if (f != int'(COPY_BULK)) begin
+        for (int p = 0; p < NUM_DEST; p++) begin
+          for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+            if (copy_mask_q[f][e][p]) begin
+              held[f][p][entry_class_q[f][e]] = 1'b1;
+            end
           end
-        end
-        if (fifo_push[f] && fifo_wr_mask[f][p]) begin
-          arriving[f][p][(f == int'(COPY_BULK)) ? '0 : frame_in.tclass] = 1'b1;
+          if (fifo_push[f] && fifo_wr_mask[f][p]) begin
+            arriving[f][p][frame_in.tclass] = 1'b1;
+          end
         end
       end
     end
@@ -298,11 +304,9 @@ module arn_qm_expand
         rest[f] = rest[f] | arriving[f][p];
       end
       {select_valid[p], select_class[p], select_fifo[p]}
-        = choose_queue(pending[COPY_RESERVED], pending[COPY_EXPRESS], pending[COPY_BULK] != '0,
-                       preempt_map_q[p]);
+        = choose_queue(pending[COPY_RESERVED], pending[COPY_EXPRESS], preempt_map_q[p]);
       {rest_valid[p], rest_class[p], rest_fifo[p]}
-        = choose_queue(rest[COPY_RESERVED], rest[COPY_EXPRESS], rest[COPY_BULK] != '0,
-                       preempt_map_q[p]);
+        = choose_queue(rest[COPY_RESERVED], rest[COPY_EXPRESS], preempt_map_q[p]);
     end
   end
 
@@ -310,7 +314,7 @@ module arn_qm_expand
     if (!core_rst_n) begin
       select_valid_q <= '0;
       select_class_q <= '0;
-      select_fifo_q  <= {NUM_DEST{COPY_BULK}};
+      select_fifo_q  <= {NUM_DEST{COPY_EXPRESS}};
     end else begin
       for (int p = 0; p < NUM_DEST; p++) begin
         if (pick_go && pick_onehot[p] && port_single[p]) begin
@@ -336,25 +340,15 @@ module arn_qm_expand
       entry_mask_t pool;
       for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
         port_match[p][e] = select_valid_q[p] && copy_mask_q[select_fifo_q[p]][e][p]
-                           && ((select_fifo_q[p] == copy_fifo_t'(COPY_BULK))
-                               || (entry_class_q[select_fifo_q[p]][e] == select_class_q[p]));
+                           && (entry_class_q[select_fifo_q[p]][e] == select_class_q[p]);
       end
       upper          = port_match[p] & age_upper[select_fifo_q[p]];
       pool           = (upper != '0) ? upper : port_match[p];
       port_entry[p]  = pool & (~pool + 1'b1);
-      port_ready[p]  = (port_match[p] != '0);
+      port_early[p]  = (port_match[p] != '0);
       port_single[p] = ((port_match[p] & (port_match[p] - 1'b1)) == '0);
-      port_early[p]  = port_ready[p] && (select_fifo_q[p] != COPY_BULK);
     end
   end
-
-  // Ports with reserved or express copies go first, so bulk copies to
-  // other ports never delay them.
-  assign pick_pool   = (port_early != '0) ? port_early : port_ready;
-  assign pick_upper  = pick_pool & rr_upper_q;
-  assign pick_first  = (pick_upper != '0) ? pick_upper : pick_pool;
-  assign pick_onehot = pick_first & (~pick_first + 1'b1);
-  assign pick_go     = (pick_pool != '0) && (!pick_valid_q || load_e);
 
   // Entries are encoded per port beside the round robin, to keep the
   // encoder off the pick path.
@@ -367,23 +361,49 @@ module arn_qm_expand
     end
   end
 
+  // Bulk copies are taken in delivery order, lowest port first, from the
+  // head entry or, once the head is done but not yet freed, the next one.
+  assign bulk_next  = (rd_ptr_q[COPY_BULK] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : rd_ptr_q[COPY_BULK] + 1'b1;
+  assign bulk_entry = (head_mask[COPY_BULK] != '0) ? rd_ptr_q[COPY_BULK] : bulk_next;
+  assign bulk_mask  = copy_mask_q[COPY_BULK][bulk_entry];
+  assign bulk_first = bulk_mask & (~bulk_mask + 1'b1);
+
+  // Ports with reserved or express copies go first, round robin, so bulk
+  // copies to other ports never delay them.
+  assign pick_early  = (port_early != '0);
+  assign pick_upper  = port_early & rr_upper_q;
+  assign pick_first  = (pick_upper != '0) ? pick_upper : port_early;
+  assign pick_onehot = pick_early ? (pick_first & (~pick_first + 1'b1)) : bulk_first;
+  assign pick_go     = (pick_early || (bulk_mask != '0)) && (!pick_valid_q || load_e);
+
   always_comb begin
     pick_port  = '0;
     pick_fifo  = COPY_BULK;
-    pick_entry = '0;
+    pick_entry = bulk_entry;
     for (int p = 0; p < NUM_DEST; p++) begin
-      pick_port  = pick_port | ({PORT_W{pick_onehot[p]}} & port_t'(p));
-      pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & select_fifo_q[p]));
-      pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
+      pick_port = pick_port | ({PORT_W{pick_onehot[p]}} & port_t'(p));
+    end
+    if (pick_early) begin
+      pick_fifo  = COPY_BULK;
+      pick_entry = '0;
+      for (int p = 0; p < NUM_DEST; p++) begin
+        pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & select_fifo_q[p]));
+        pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
+      end
     end
   end
 
   always_comb begin
+    copy_clear = '0;
     for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
       for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
         for (int p = 0; p < NUM_DEST; p++) begin
-          copy_clear[f][e][p] = pick_go && pick_onehot[p] && (select_fifo_q[p] == copy_fifo_t'(f))
-                                && port_entry[p][e];
+          if (f == int'(COPY_BULK)) begin
+            copy_clear[f][e][p] = pick_go && !pick_early && bulk_first[p] && (bulk_entry == entry_t'(e));
+          end else begin
+            copy_clear[f][e][p] = pick_go && pick_onehot[p] && (select_fifo_q[p] == copy_fifo_t'(f))
+                                  && port_entry[p][e];
+          end
         end
       end
     end
@@ -392,7 +412,7 @@ module arn_qm_expand
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       rr_upper_q <= '0;
-    end else if (pick_go) begin
+    end else if (pick_go && pick_early) begin
       for (int p = 0; p < NUM_DEST; p++) begin
         rr_upper_q[p] <= ((pick_onehot & ((port_mask_t'(1) << p) - 1'b1)) != '0);
       end
