@@ -598,10 +598,10 @@ not fixed.
   section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
   and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
   worst measured residence is 175.5 ns (``make top-default.residence_busy``)
-  and 213.3 ns at twelve ports behind 132 bulk copies
+  and 226.4 ns at twelve ports behind 132 bulk copies
   (``make top-large.residence_burst``). These figures are derived from the
   documents and not run. With every other port transmitting, the worst
-  measured residence is 186.6 ns at eight ports and 203.9 ns at twelve
+  measured residence is 186.6 ns at eight ports and 197.6 ns at twelve
   (``make top-default.residence_loaded`` and ``make
   top-large.residence_loaded``, seed 1). The other channels start their
   frames at random times there, not in the cycle of the express frame's

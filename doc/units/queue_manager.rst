@@ -95,28 +95,27 @@ copies.
 2.3 Expansion and residence
 ---------------------------
 
-Expansion picks one copy a cycle. Each port chooses one of its queues from
-the first group in the following table that holds a copy to it, and offers
-the oldest copy of that queue. The age of a copy is the position of its
-frame in its FIFO.
+Expansion picks one copy a cycle. For its reserved and express copies each
+port chooses one queue, the highest class of the first group in the
+following table that holds a copy to it, and offers the oldest copy of that
+queue. The age of a copy is the position of its frame in its FIFO.
 
-===== ============================================== ======================
-Group Copies to the port                             Queue chosen
-===== ============================================== ======================
-1     Reserved, class clear in the port's PMAC_MASK  Highest class
-2     Express                                        Highest class
-3     Reserved, class set in the port's PMAC_MASK    Highest class
-4     Bulk                                           Oldest copy, any class
-===== ============================================== ======================
+===== ==============================================
+Group Copies to the port
+===== ==============================================
+1     Reserved, class clear in the port's PMAC_MASK
+2     Express
+3     Reserved, class set in the port's PMAC_MASK
+===== ==============================================
 
 The choice is registered. It is made both with and without the queue chosen
 before, so the pick that takes the last copy of a queue hands over to the
-next queue in the following cycle. One port is picked a cycle, round robin
-over the ports that offer a reserved or express copy. A port that offers a
-bulk copy is picked only while no port offers a reserved or express one.
-The pick is registered, and the entry is read and the descriptor built in
-the next cycle. The copies of one frame are therefore linked in the order in
-which their ports come up.
+next queue in the following cycle. One of the ports that offer a copy is
+picked a cycle, round robin. While no port offers one, the bulk FIFO is
+expanded in delivery order, lowest port first, from its head entry, or from
+the entry behind it once the head is done but not yet freed. The pick is
+registered, and the entry is read and the descriptor built in the next
+cycle.
 
 While descriptors are free, each copy takes one access cycle and a dequeue
 can take every other access cycle. A frame delivered in cycle ``n`` with no
@@ -153,16 +152,16 @@ keep the reserved FIFO from filling.
 
 Copies in one queue leave in the order in which their frames were delivered
 while the masks stand still, because every copy of one queue is in one FIFO
-and one group, and each port takes the copies of a queue, and of the bulk
-group, oldest first. A write to PRIORITY_MASK or to a port's PMAC_MASK can
-move a queue to another FIFO or group. A move to a later group of section 2.3
-keeps the order, and so does a move between groups 1 and 3, because the group
-of a reserved copy follows the present PMAC_MASK. After a move to an earlier
-group in another FIFO (bulk to express or reserved, express to reserved of an
-express class), the next copies of the queue can overtake copies of it still
-in the FIFO it left. The masks must therefore be written while the express and
-bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when the order of the moved
-queues matters.
+and one group, and each port takes the copies of a queue, and its bulk copies,
+oldest first. A write to PRIORITY_MASK or to a port's PMAC_MASK can move a
+queue to another FIFO or group. A move to a later group of section 2.3 or to
+the bulk FIFO keeps the order, and so does a move between groups 1 and 3,
+because the group of a reserved copy follows the present PMAC_MASK. After a
+move to an earlier group in another FIFO (bulk to express or reserved, express
+to reserved of an express class), the next copies of the queue can overtake
+copies of it still in the FIFO it left. The masks must therefore be written
+while the express and bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when
+the order of the moved queues matters.
 
 3 Descriptors
 =============
