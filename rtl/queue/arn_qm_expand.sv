@@ -118,18 +118,18 @@ module arn_qm_expand
     end
   endfunction
 
-  // Reserved copies of a class the port does not preempt, then express
-  // copies, then reserved copies of a preemptable class, highest class
-  // first in each. A burst of preemptable reserved copies therefore cannot
-  // hold back an express frame.
+  // Reserved copies of a class the port does not preempt, then those of a
+  // preemptable class, then express copies, highest class first in each.
+  // Reserved copies go first so that no express load can hold an entry at
+  // the head of the reserved FIFO and take its room.
   function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
                                                        class_mask_t preempt);
     if ((reserved & ~preempt) != '0) begin
       return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
-    end else if (express != '0) begin
-      return {1'b1, top_class(express), COPY_EXPRESS};
     end else if (reserved != '0) begin
       return {1'b1, top_class(reserved), COPY_RESERVED};
+    end else if (express != '0) begin
+      return {1'b1, top_class(express), COPY_EXPRESS};
     end
     return {1'b0, tclass_t'(0), COPY_EXPRESS};
   endfunction

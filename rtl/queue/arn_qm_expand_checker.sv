@@ -34,9 +34,9 @@ module arn_qm_expand_checker
   // ---------------------------------------------------------------------------
   // Ages are counted from the read pointer here, apart from the design's
   // thermometer search. A copy's rank at its port is its group (3 for a
-  // reserved copy of an express class, 2 for an express copy, 1 for a
-  // reserved copy of a preemptable class, 0 for a bulk copy) and then its
-  // class, which bulk copies do not use.
+  // reserved copy of an express class, 2 for a reserved copy of a
+  // preemptable class, 1 for an express copy, 0 for a bulk copy) and then
+  // its class, which bulk copies do not use.
   int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic free_has_copy;
@@ -49,10 +49,10 @@ module arn_qm_expand_checker
 
   function automatic int rank(int fifo, int entry);
     if (fifo == int'(COPY_RESERVED)) begin
-      return (preempt_map_q[pick_port][entry_class_q[fifo][entry]] ? 8 : 24)
+      return (preempt_map_q[pick_port][entry_class_q[fifo][entry]] ? 16 : 24)
              + int'(entry_class_q[fifo][entry]);
     end
-    return (fifo == int'(COPY_EXPRESS)) ? 16 + int'(entry_class_q[fifo][entry]) : 0;
+    return (fifo == int'(COPY_EXPRESS)) ? 8 + int'(entry_class_q[fifo][entry]) : 0;
   endfunction
 
   always_comb begin

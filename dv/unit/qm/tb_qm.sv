@@ -1021,8 +1021,8 @@ module tb_qm;
   // A unicast follows broadcasts from every other port that completed just
   // before it, with the other ports dequeueing. It must be linked within one
   // round of the other ports however many copies to them wait in its FIFO or
-  // an earlier one, and ahead of copies of lower classes or preemptable
-  // reserved copies to its own port.
+  // an earlier one, and ahead of express copies of lower classes to its own
+  // port. Reserved copies to its own port go first, one round each.
   task automatic case_burst_ahead();
     localparam int TRIALS      = 5;
     localparam int EGRESS_PORT = 1;
@@ -1034,6 +1034,7 @@ module tb_qm;
     int            pending;
     int            waited;
     int            worst;
+    int            limit;
     string         reach;
     class_mask_t   priority_masks [TRIALS] = '{8'hC0, 8'hD0, 8'hC0, 8'hC1, 8'hC0};
     int            burst_classes  [TRIALS] = '{1, 6, 7, 0, 1};
@@ -1075,11 +1076,15 @@ module tb_qm;
       offer(rec);
       link_wait(EGRESS_PORT, unicast_class[trial], 1000, waited);
       reach = to_egress[trial] ? " to every port" : "";
+      limit = ROUND_LIMIT;
+      if (to_egress[trial] && fifo_of(EGRESS_PORT, burst_classes[trial]) == COPY_RESERVED) begin
+        limit += 2 * NUM_DEST * (NUM_PORTS - 2);
+      end
       $display("case burst ahead: PRIORITY_MASK %h, class %0d broadcasts%s, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
                priority_masks[trial], burst_classes[trial], reach,
-               unicast_class[trial], waited, pending, ROUND_LIMIT);
-      if (waited > ROUND_LIMIT) fail("unicast waited for copies to other ports or of lower rank");
-      if (waited > worst) worst = waited;
+               unicast_class[trial], waited, pending, limit);
+      if (waited > limit) fail("unicast waited longer than its rounds");
+      if (limit == ROUND_LIMIT && waited > worst) worst = waited;
       drain();
     end
     for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
@@ -1087,7 +1092,63 @@ module tb_qm;
     priority_mask_model = 8'hC0;
     reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
     idle(8);
-    $display("case burst ahead: worst %0d cycles of %0d", worst, ROUND_LIMIT);
+    $display("case burst ahead: worst %0d cycles of %0d with no reserved copy to the port", worst,
+             ROUND_LIMIT);
+  endtask
+
+  // Class 6 is reserved and preemptable at every port, and an express
+  // class-5 broadcast every fourth cycle keeps the express FIFO at its
+  // threshold while every port dequeues. Reserved unicasts of class 6 to one
+  // port and of class 7 to another, each every 30 cycles, must never be
+  // refused.
+  task automatic case_reserved_under_flood();
+    localparam int CYCLES       = 6000;
+    localparam int FLOOD_PERIOD = 4;
+    localparam int STREAM_GAP   = 30;
+    port_mask_t bcast;
+    longint     refused_before;
+    longint     express_before;
+    int         offered;
+    int         peak;
+    logic [31:0] d;
+    logic        e;
+
+    for (int p = 0; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h4F;
+    if (fifo_of(4, 6) != COPY_RESERVED || fifo_of(4, 5) != COPY_EXPRESS) fail("flood case configuration");
+    req_idle_max  = 0;
+    allow_discard = 1'b0;
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b1;
+    idle(8);
+    bcast           = '1;
+    bcast[0]        = 1'b0;
+    bcast[CPU_PORT] = 1'b0;
+    refused_before  = copies_refused[COPY_RESERVED];
+    express_before  = copies_refused[COPY_EXPRESS];
+    offered         = 0;
+    peak            = 0;
+    for (int i = 0; i < CYCLES; i++) begin
+      if (i % FLOOD_PERIOD == 0) begin
+        offer(make_frame(5, bcast));
+      end else if (i % STREAM_GAP == 1) begin
+        offer(make_frame(6, port_mask_t'(1) << 4));
+        offered++;
+      end else if (i % STREAM_GAP == STREAM_GAP / 2 + 1) begin
+        offer(make_frame(7, port_mask_t'(1) << 3));
+        offered++;
+      end else begin
+        idle(1);
+      end
+      if (int'(dut.fifo_level[COPY_RESERVED]) > peak) peak = int'(dut.fifo_level[COPY_RESERVED]);
+    end
+    $display("case reserved under flood: %0d reserved copies offered, %0d refused, reserved FIFO peak %0d of %0d, %0d express copies refused",
+             offered, copies_refused[COPY_RESERVED] - refused_before, peak, FIFO_DEPTH,
+             copies_refused[COPY_EXPRESS] - express_before);
+    if (copies_refused[COPY_EXPRESS] == express_before) fail("the express flood never reached its threshold");
+    if (copies_refused[COPY_RESERVED] != refused_before) fail("reserved copies refused under an express flood");
+    drain();
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    idle(8);
   endtask
 
   // Every descriptor is taken with no dequeue, links stop, and all return.
@@ -1198,6 +1259,7 @@ module tb_qm;
     case_mask_change();
     case_mask_write_at_threshold();
     case_burst_ahead();
+    case_reserved_under_flood();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
