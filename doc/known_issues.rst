@@ -574,15 +574,26 @@ not fixed.
 * Writing PRIORITY_MASK or a port's PMAC_MASK while frames wait in the
   express or bulk frame FIFO can reorder copies of a queue that moves to an
   earlier group in another FIFO (Arnhem-TSN Queue Manager, section 2.4).
-* A frame FIFO frees its entries from the head. A port takes a reserved or
-  express copy only after its copies of earlier groups and higher classes
-  (Arnhem-TSN Queue Manager, section 2.3), so an entry at the head of the
-  reserved or express FIFO waits while such copies to one of its ports keep
+* A frame FIFO frees its entries from the head. A port takes an express
+  copy only after its reserved copies and its express copies of higher
+  classes (Arnhem-TSN Queue Manager, section 2.3), so an entry at the head
+  of the express FIFO waits while such copies to one of its ports keep
   coming, and the entries behind it keep their room even when all their
-  copies are linked. During such a burst the FIFO's room falls earlier than
-  its count of waiting copies needs, and copies of that FIFO to every port
-  can be refused sooner than with expansion in delivery order. This is
-  derived and not run.
+  copies are linked. During such a burst the express FIFO's room falls
+  earlier than its count of waiting copies needs, and express copies to
+  every port can be refused sooner than with expansion in delivery order.
+  The head of the reserved FIFO waits in the same way only for reserved
+  copies of express classes to the same port. This is derived and not run.
+* An express copy waits one round of all ports for every reserved copy to
+  its port ahead of it, also for one of a class that the port preempts
+  (Arnhem-TSN Queue Manager, section 2.3). With a class set in both
+  PRIORITY_MASK and a port's PMAC_MASK, a burst of its broadcasts just
+  before an express frame to that port can hold the frame past the
+  residence target. In the burst ahead case of ``make unit-qm``, six
+  class-0 broadcasts held a class-4 unicast for 76 cycles where express
+  copies to other ports alone held it for 11. Eleven such broadcasts at
+  twelve ports add up to eleven rounds of 26 cycles (635.6 ns) by
+  derivation, which no top-level test runs.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327
@@ -594,14 +605,17 @@ not fixed.
   been read in full is not busy, so its express frame waits for the frame
   start limit like any start on an idle port, up to 7,168 ns behind ten
   ports reading frames of 9,216 bytes. This is derived and not run.
-* The latency terms of the selection-to-pins path (Egress Scheduler,
-  section 6.2.3) alone leave 32.6 ns of the residence target at eight ports
-  and exceed it by 20.7 ns at twelve ports with no copy ahead, although the
-  worst measured residence is 175.5 ns (``make top-default.residence_busy``)
-  and 226.4 ns at twelve ports behind 132 bulk copies
-  (``make top-large.residence_burst``). These figures are derived from the
-  documents and not run. With every other port transmitting, the worst
-  measured residence is 186.6 ns at eight ports and 197.6 ns at twelve
+* The latency terms of the selection-to-pins path (Egress Scheduler, section
+  6.2.3) alone leave 32.6 ns of the residence target at eight ports and
+  exceed it by 20.7 ns at twelve ports for a copy at its queue head four
+  cycles after delivery. For a copy behind one round of all ports, at its
+  head by cycle ``n + 8 + 2 x NUM_DEST`` (Arnhem-TSN Queue Manager, section
+  2.3), they exceed it by 16.3 ns at eight ports and by 87.4 ns at twelve.
+  These figures are derived from the documents and not run. The worst
+  measured residence is 175.5 ns (``make top-default.residence_busy``) and
+  226.4 ns at twelve ports behind 132 bulk copies (``make
+  top-large.residence_burst``). With every other port transmitting, the
+  worst measured residence is 186.6 ns at eight ports and 197.6 ns at twelve
   (``make top-default.residence_loaded`` and ``make
   top-large.residence_loaded``, seed 1). The other channels start their
   frames at random times there, not in the cycle of the express frame's

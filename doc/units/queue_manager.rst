@@ -104,9 +104,13 @@ queue. The age of a copy is the position of its frame in its FIFO.
 Group Copies to the port
 ===== ==============================================
 1     Reserved, class clear in the port's PMAC_MASK
-2     Express
-3     Reserved, class set in the port's PMAC_MASK
+2     Reserved, class set in the port's PMAC_MASK
+3     Express
 ===== ==============================================
+
+Reserved copies go first, so that no express load can hold an entry at the
+head of the reserved FIFO and, with the finished entries behind it, take the
+room of reserved copies (section 2.2).
 
 The choice is registered. It is made both with and without the queue chosen
 before, so the pick that takes the last copy of a queue hands over to the
@@ -126,22 +130,22 @@ with ``k`` copies linked before it the copy shows by cycle ``n + 6 + 2k``.
 
 A reserved or express copy that its port offers from the cycle after its
 delivery is linked after at most ``NUM_DEST + 1`` other copies, the two
-already picked and one for every other port. It therefore shows at its
-queue head by cycle ``n + 8 + 2 x NUM_DEST``, 26 cycles (57.8 ns) in the
-default build and 34 cycles (75.6 ns) in the twelve-port build, however
-many copies to other ports wait in any FIFO. A copy that its port does not
-offer at once waits one such round for every copy that the port offers
-before it. These are the older copies of its queue and the copies of a
-higher class of its group or of an earlier group, also those that arrive
-while it waits. For an express frame they are reserved frames of express
-classes, express frames of higher classes and older express frames of its
-own class to the same port, so its expansion wait depends neither on the
-traffic to other ports, nor on lower classes, nor on PRIORITY_MASK. For
-example, in the twelve-port build, ten 64-byte broadcasts to every port but
-the egress port that complete just before a class-4 unicast put 100 copies
-in the express or the reserved FIFO, and the unicast still shows within 34
-cycles. So it does when eleven class-1 broadcasts to every port, its own
-included, complete just before it.
+already picked and one for every other port. It therefore shows at its queue
+head by cycle ``n + 8 + 2 x NUM_DEST``, 26 cycles (57.8 ns) in the default
+build and 34 cycles (75.6 ns) in the twelve-port build, however many copies to
+other ports wait in any FIFO. A copy that its port does not offer at once
+waits one such round for every copy that the port offers before it. These are
+the older copies of its queue and the copies of a higher class of its group or
+of an earlier group, also those that arrive while it waits. For an express
+frame they are reserved frames to the same port, whatever their class, express
+frames of higher classes and older express frames of its own class, so its
+expansion wait depends neither on the traffic to other ports nor on lower
+express classes. For example, in the twelve-port build, ten 64-byte broadcasts
+to every port but the egress port that complete just before a class-4 unicast
+put 100 copies in the express or the reserved FIFO, and the unicast still
+shows within 34 cycles. So it does when eleven class-1 broadcasts to every
+port, its own included, complete just before it. Eleven reserved broadcasts to
+its port would hold it for eleven more rounds.
 
 Classes that carry reserved streams must be set in PRIORITY_MASK, so that
 their copies find room while other classes flood (section 2.2). Their meters
@@ -155,11 +159,11 @@ while the masks stand still, because every copy of one queue is in one FIFO
 and one group, and each port takes the copies of a queue, and its bulk copies,
 oldest first. A write to PRIORITY_MASK or to a port's PMAC_MASK can move a
 queue to another FIFO or group. A move to a later group of section 2.3 or to
-the bulk FIFO keeps the order, and so does a move between groups 1 and 3,
+the bulk FIFO keeps the order, and so does a move between groups 1 and 2,
 because the group of a reserved copy follows the present PMAC_MASK. After a
 move to an earlier group in another FIFO (bulk to express or reserved, express
-to reserved of an express class), the next copies of the queue can overtake
-copies of it still in the FIFO it left. The masks must therefore be written
+to reserved), the next copies of the queue can overtake copies of it still in
+the FIFO it left. The masks must therefore be written
 while the express and bulk FIFOs are empty (FIFO_LEVEL bits 23:8 read 0) when
 the order of the moved queues matters.
 
@@ -429,11 +433,18 @@ burst ahead             PMAC_MASK 0x01 on every port and dequeues on every
                         It reaches its queue head within the bound of section
                         2.3 (26 cycles) with class-1 broadcasts and a class-4
                         unicast, PRIORITY_MASK 0xD0 with class-6 broadcasts
-                        and a class-4 unicast (both reserved), and class-7
-                        broadcasts and a class-5 unicast. So it does when the
-                        broadcasts also go to its port, with PRIORITY_MASK
-                        0xC1 and class 0 (reserved and preemptable there) and
-                        with class 1
+                        and a class-4 unicast (both reserved), class-7
+                        broadcasts and a class-5 unicast, and class-1
+                        broadcasts that also go to its port. With
+                        PRIORITY_MASK 0xC1 and class-0 broadcasts that also
+                        go to its port (reserved and preemptable there), it
+                        is held to one more round per reserved copy ahead
+reserved under flood    PMAC_MASK 0x4F on every port, so class 6 is reserved
+                        and preemptable, every port dequeueing, and a class-5
+                        express broadcast every fourth cycle that keeps the
+                        express FIFO at its threshold. Class-6 unicasts to
+                        one port and class-7 unicasts to another, each every
+                        30 cycles, are never refused
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the
