@@ -66,8 +66,10 @@ module arn_qm_expand
   qm_frame_t    [NUM_COPY_FIFOS-1:0]                        entry_data;
 
   // queue choice per port
-  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]          held;
-  class_mask_t  [NUM_COPY_FIFOS-1:0][NUM_DEST-1:0]          arriving;
+  class_mask_t  [NUM_DEST-1:0]                              reserved_held;
+  class_mask_t  [NUM_DEST-1:0]                              express_held;
+  class_mask_t  [NUM_DEST-1:0]                              reserved_arriving;
+  class_mask_t  [NUM_DEST-1:0]                              express_arriving;
   logic         [NUM_DEST-1:0]                              select_valid;
   tclass_t      [NUM_DEST-1:0]                              select_class;
   copy_fifo_t   [NUM_DEST-1:0]                              select_fifo;
@@ -267,23 +269,27 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Queue choice per port
   // ---------------------------------------------------------------------------
-  // Reserved and express copies only. A frame written in this cycle is
-  // counted at once.
+  // Classes with copies per port. A frame written in this cycle is counted
+  // at once.
   always_comb begin
-    held     = '0;
-    arriving = '0;
-    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-      if (f != int'(COPY_BULK)) begin
-        for (int p = 0; p < NUM_DEST; p++) begin
-          for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-            if (copy_mask_q[f][e][p]) begin
-              held[f][p][entry_class_q[f][e]] = 1'b1;
-            end
-          end
-          if (fifo_push[f] && fifo_wr_mask[f][p]) begin
-            arriving[f][p][frame_in.tclass] = 1'b1;
-          end
+    for (int p = 0; p < NUM_DEST; p++) begin
+      reserved_held[p]     = '0;
+      express_held[p]      = '0;
+      reserved_arriving[p] = '0;
+      express_arriving[p]  = '0;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        if (copy_mask_q[COPY_RESERVED][e][p]) begin
+          reserved_held[p][entry_class_q[COPY_RESERVED][e]] = 1'b1;
         end
+        if (copy_mask_q[COPY_EXPRESS][e][p]) begin
+          express_held[p][entry_class_q[COPY_EXPRESS][e]] = 1'b1;
+        end
+      end
+      if (fifo_push[COPY_RESERVED] && fifo_wr_mask[COPY_RESERVED][p]) begin
+        reserved_arriving[p][frame_in.tclass] = 1'b1;
+      end
+      if (fifo_push[COPY_EXPRESS] && fifo_wr_mask[COPY_EXPRESS][p]) begin
+        express_arriving[p][frame_in.tclass] = 1'b1;
       end
     end
   end
@@ -293,20 +299,21 @@ module arn_qm_expand
   // the registered choice is always exact and no cycle is lost.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
-      class_mask_t [NUM_COPY_FIFOS-1:0] rest;
-      class_mask_t [NUM_COPY_FIFOS-1:0] pending;
-      for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-        pending[f] = held[f][p] | arriving[f][p];
-        rest[f]    = held[f][p];
-        if (select_fifo_q[p] == copy_fifo_t'(f)) begin
-          rest[f][select_class_q[p]] = 1'b0;
-        end
-        rest[f] = rest[f] | arriving[f][p];
+      class_mask_t reserved_rest;
+      class_mask_t express_rest;
+      reserved_rest = reserved_held[p];
+      express_rest  = express_held[p];
+      if (select_fifo_q[p] == COPY_RESERVED) begin
+        reserved_rest[select_class_q[p]] = 1'b0;
+      end else begin
+        express_rest[select_class_q[p]] = 1'b0;
       end
       {select_valid[p], select_class[p], select_fifo[p]}
-        = choose_queue(pending[COPY_RESERVED], pending[COPY_EXPRESS], preempt_map_q[p]);
+        = choose_queue(reserved_held[p] | reserved_arriving[p], express_held[p] | express_arriving[p],
+                       preempt_map_q[p]);
       {rest_valid[p], rest_class[p], rest_fifo[p]}
-        = choose_queue(rest[COPY_RESERVED], rest[COPY_EXPRESS], preempt_map_q[p]);
+        = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
+                       preempt_map_q[p]);
     end
   end
 
