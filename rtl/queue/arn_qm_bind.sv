@@ -55,6 +55,7 @@ bind arn_qm_expand arn_qm_expand_checker #(
   .copy_mask_q      (copy_mask_q),
   .entry_class_q    (entry_class_q),
   .preempt_map_q    (preempt_map_q),
+  .reserved_first   (reserved_first),
   .pick_go          (pick_go),
   .pick_port        (pick_port),
   .pick_fifo        (pick_fifo),

@@ -35,6 +35,7 @@ module arn_qm_expand
 
   localparam class_mask_t [NUM_DEST-1:0]    RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
   localparam int                            ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
+  localparam int                            FILLING_LEVEL      = (FRAME_FIFO_DEPTH - ROOM_MARGIN) / 2;
 
   typedef logic [ENTRY_W-1:0]          entry_t;
   typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
@@ -70,6 +71,7 @@ module arn_qm_expand
   class_mask_t  [NUM_DEST-1:0]                              express_held;
   class_mask_t  [NUM_DEST-1:0]                              reserved_arriving;
   class_mask_t  [NUM_DEST-1:0]                              express_arriving;
+  logic                                                     reserved_first;
   logic         [NUM_DEST-1:0]                              select_valid;
   tclass_t      [NUM_DEST-1:0]                              select_class;
   copy_fifo_t   [NUM_DEST-1:0]                              select_fifo;
@@ -120,18 +122,21 @@ module arn_qm_expand
     end
   endfunction
 
-  // Reserved copies of a class the port does not preempt, then those of a
-  // preemptable class, then express copies, highest class first in each.
-  // Reserved copies go first so that no express load can hold an entry at
-  // the head of the reserved FIFO and take its room.
+  // Reserved copies of a class the port does not preempt, then express
+  // copies, then reserved copies of a preemptable class, highest class first
+  // in each. Preemptable reserved copies go ahead of express copies while
+  // the reserved FIFO is filling, so that express load cannot hold an entry
+  // at its head until its room is gone.
   function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
-                                                       class_mask_t preempt);
+                                                       class_mask_t preempt, logic filling);
     if ((reserved & ~preempt) != '0) begin
       return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
-    end else if (reserved != '0) begin
+    end else if (filling && (reserved != '0)) begin
       return {1'b1, top_class(reserved), COPY_RESERVED};
     end else if (express != '0) begin
       return {1'b1, top_class(express), COPY_EXPRESS};
+    end else if (reserved != '0) begin
+      return {1'b1, top_class(reserved), COPY_RESERVED};
     end
     return {1'b0, tclass_t'(0), COPY_EXPRESS};
   endfunction
@@ -294,6 +299,8 @@ module arn_qm_expand
     end
   end
 
+  assign reserved_first = (level_q[COPY_RESERVED] >= FRAME_LEVEL_W'(FILLING_LEVEL));
+
   // Each port's choice is made with its present queue and without it. The
   // second is kept when this cycle's pick takes that queue's last copy, so
   // the registered choice is always exact and no cycle is lost.
@@ -310,10 +317,10 @@ module arn_qm_expand
       end
       {select_valid[p], select_class[p], select_fifo[p]}
         = choose_queue(reserved_held[p] | reserved_arriving[p], express_held[p] | express_arriving[p],
-                       preempt_map_q[p]);
+                       preempt_map_q[p], reserved_first);
       {rest_valid[p], rest_class[p], rest_fifo[p]}
         = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
-                       preempt_map_q[p]);
+                       preempt_map_q[p], reserved_first);
     end
   end
 

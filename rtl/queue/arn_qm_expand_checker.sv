@@ -20,6 +20,7 @@ module arn_qm_expand_checker
   input port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      copy_mask_q,
   input tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]      entry_class_q,
   input class_mask_t  [NUM_DEST-1:0]                                  preempt_map_q,
+  input logic                                                         reserved_first,
   input logic                                                         pick_go,
   input port_t                                                        pick_port,
   input copy_fifo_t                                                   pick_fifo,
@@ -33,10 +34,11 @@ module arn_qm_expand_checker
   // Reference state
   // ---------------------------------------------------------------------------
   // Ages are counted from the read pointer here, apart from the design's
-  // thermometer search. A copy's rank at its port is its group (3 for a
-  // reserved copy of an express class, 2 for a reserved copy of a
-  // preemptable class, 1 for an express copy, 0 for a bulk copy) and then
-  // its class, which bulk copies do not use.
+  // thermometer search. A copy's rank at its port is its group and then its
+  // class, which bulk copies do not use. Reserved copies of an express class
+  // come first, then express copies, then reserved copies of a preemptable
+  // class, which go ahead of the express copies while the reserved FIFO is
+  // filling, and bulk copies last.
   int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic free_has_copy;
@@ -47,12 +49,22 @@ module arn_qm_expand_checker
   logic early_waiting;
   logic pick_q_held;
 
+  // The queue was chosen a cycle before, with the reserved FIFO level of
+  // that cycle.
+  logic reserved_first_q;
+
+  always_ff @(posedge core_clk) begin
+    reserved_first_q <= reserved_first;
+  end
+
   function automatic int rank(int fifo, int entry);
     if (fifo == int'(COPY_RESERVED)) begin
-      return (preempt_map_q[pick_port][entry_class_q[fifo][entry]] ? 16 : 24)
-             + int'(entry_class_q[fifo][entry]);
+      if (!preempt_map_q[pick_port][entry_class_q[fifo][entry]]) begin
+        return 24 + int'(entry_class_q[fifo][entry]);
+      end
+      return (reserved_first_q ? 16 : 0) + int'(entry_class_q[fifo][entry]);
     end
-    return (fifo == int'(COPY_EXPRESS)) ? 8 + int'(entry_class_q[fifo][entry]) : 0;
+    return (fifo == int'(COPY_EXPRESS)) ? 8 + int'(entry_class_q[fifo][entry]) : -8;
   endfunction
 
   always_comb begin

@@ -1021,8 +1021,8 @@ module tb_qm;
   // A unicast follows broadcasts from every other port that completed just
   // before it, with the other ports dequeueing. It must be linked within one
   // round of the other ports however many copies to them wait in its FIFO or
-  // an earlier one, and ahead of express copies of lower classes to its own
-  // port. Reserved copies to its own port go first, one round each.
+  // an earlier one, and ahead of express copies of lower classes and of
+  // preemptable reserved copies to its own port.
   task automatic case_burst_ahead();
     localparam int TRIALS      = 5;
     localparam int EGRESS_PORT = 1;
@@ -1077,14 +1077,11 @@ module tb_qm;
       link_wait(EGRESS_PORT, unicast_class[trial], 1000, waited);
       reach = to_egress[trial] ? " to every port" : "";
       limit = ROUND_LIMIT;
-      if (to_egress[trial] && fifo_of(EGRESS_PORT, burst_classes[trial]) == COPY_RESERVED) begin
-        limit += 2 * NUM_DEST * (NUM_PORTS - 2);
-      end
       $display("case burst ahead: PRIORITY_MASK %h, class %0d broadcasts%s, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
                priority_masks[trial], burst_classes[trial], reach,
                unicast_class[trial], waited, pending, limit);
-      if (waited > limit) fail("unicast waited longer than its rounds");
-      if (limit == ROUND_LIMIT && waited > worst) worst = waited;
+      if (waited > limit) fail("unicast waited for copies to other ports or of lower rank");
+      if (waited > worst) worst = waited;
       drain();
     end
     for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
@@ -1092,8 +1089,7 @@ module tb_qm;
     priority_mask_model = 8'hC0;
     reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
     idle(8);
-    $display("case burst ahead: worst %0d cycles of %0d with no reserved copy to the port", worst,
-             ROUND_LIMIT);
+    $display("case burst ahead: worst %0d cycles of %0d", worst, ROUND_LIMIT);
   endtask
 
   // Class 6 is reserved and preemptable at every port, and an express
