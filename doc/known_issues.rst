@@ -574,26 +574,25 @@ not fixed.
 * Writing PRIORITY_MASK or a port's PMAC_MASK while frames wait in the
   express or bulk frame FIFO can reorder copies of a queue that moves to an
   earlier group in another FIFO (Arnhem-TSN Queue Manager, section 2.4).
-* A frame FIFO frees its entries from the head. A port takes an express
-  copy only after its reserved copies and its express copies of higher
-  classes (Arnhem-TSN Queue Manager, section 2.3), so an entry at the head
-  of the express FIFO waits while such copies to one of its ports keep
-  coming, and the entries behind it keep their room even when all their
+* A frame FIFO frees its entries from the head. A port takes an express copy
+  only after its reserved copies of express classes and its express copies
+  of higher classes (Arnhem-TSN Queue Manager, section 2.3), so an entry at
+  the head of the express FIFO waits while such copies to one of its ports
+  keep coming, and the entries behind it keep their room even when all their
   copies are linked. During such a burst the express FIFO's room falls
   earlier than its count of waiting copies needs, and express copies to
   every port can be refused sooner than with expansion in delivery order.
-  The head of the reserved FIFO waits in the same way only for reserved
-  copies of express classes to the same port. This is derived and not run.
-* An express copy waits one round of all ports for every reserved copy to
-  its port ahead of it, also for one of a class that the port preempts
-  (Arnhem-TSN Queue Manager, section 2.3). With a class set in both
-  PRIORITY_MASK and a port's PMAC_MASK, a burst of its broadcasts just
-  before an express frame to that port can hold the frame past the
-  residence target. In the burst ahead case of ``make unit-qm``, six
-  class-0 broadcasts held a class-4 unicast for 76 cycles where express
-  copies to other ports alone held it for 11. Eleven such broadcasts at
-  twelve ports add up to eleven rounds of 26 cycles (635.6 ns) by
-  derivation, which no top-level test runs.
+  The head of the reserved FIFO waits in the same way for reserved copies of
+  express classes to the same port, and for express copies only while the
+  FIFO holds fewer than (2 x NUM_PORTS + 1) / 2 frames. This is derived and
+  not run.
+* While the reserved FIFO holds (2 x NUM_PORTS + 1) / 2 frames or more, an
+  express copy also waits one round of all ports for every reserved copy to
+  its port of a class that the port preempts (Arnhem-TSN Queue Manager,
+  section 2.3). A burst of such copies that brings the reserved FIFO to that
+  level, eight frames in the default build and twelve at twelve ports, can
+  therefore hold an express frame past the residence target, at up to 26
+  cycles (57.8 ns) a copy at twelve ports. This is derived and not run.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327

@@ -104,13 +104,15 @@ queue. The age of a copy is the position of its frame in its FIFO.
 Group Copies to the port
 ===== ==============================================
 1     Reserved, class clear in the port's PMAC_MASK
-2     Reserved, class set in the port's PMAC_MASK
-3     Express
+2     Express
+3     Reserved, class set in the port's PMAC_MASK
 ===== ==============================================
 
-Reserved copies go first, so that no express load can hold an entry at the
-head of the reserved FIFO and, with the finished entries behind it, take the
-room of reserved copies (section 2.2).
+While the reserved FIFO holds ``(2 x NUM_PORTS + 1) / 2`` frames or more (8
+in the default build, 12 in the twelve-port build), group 3 goes ahead of
+group 2. Otherwise express load could hold an entry of group 3 at the head
+of the reserved FIFO and, with the finished entries behind it, take the room
+of reserved copies (section 2.2).
 
 The choice is registered. It is made both with and without the queue chosen
 before, so the pick that takes the last copy of a queue hands over to the
@@ -137,15 +139,15 @@ other ports wait in any FIFO. A copy that its port does not offer at once
 waits one such round for every copy that the port offers before it. These are
 the older copies of its queue and the copies of a higher class of its group or
 of an earlier group, also those that arrive while it waits. For an express
-frame they are reserved frames to the same port, whatever their class, express
-frames of higher classes and older express frames of its own class, so its
-expansion wait depends neither on the traffic to other ports nor on lower
-express classes. For example, in the twelve-port build, ten 64-byte broadcasts
-to every port but the egress port that complete just before a class-4 unicast
-put 100 copies in the express or the reserved FIFO, and the unicast still
-shows within 34 cycles. So it does when eleven class-1 broadcasts to every
-port, its own included, complete just before it. Eleven reserved broadcasts to
-its port would hold it for eleven more rounds.
+frame they are reserved frames of express classes to the same port, express
+frames of higher classes and older express frames of its own class, and, while
+the reserved FIFO is filling, reserved frames of preemptable classes. Its
+expansion wait therefore depends neither on the traffic to other ports nor on
+lower express classes. For example, in the twelve-port build, ten 64-byte
+broadcasts to every port but the egress port that complete just before a
+class-4 unicast put 100 copies in the express or the reserved FIFO, and the
+unicast still shows within 34 cycles. So it does when eleven class-1
+broadcasts to every port, its own included, complete just before it.
 
 Classes that carry reserved streams must be set in PRIORITY_MASK, so that
 their copies find room while other classes flood (section 2.2). Their meters
@@ -159,7 +161,7 @@ while the masks stand still, because every copy of one queue is in one FIFO
 and one group, and each port takes the copies of a queue, and its bulk copies,
 oldest first. A write to PRIORITY_MASK or to a port's PMAC_MASK can move a
 queue to another FIFO or group. A move to a later group of section 2.3 or to
-the bulk FIFO keeps the order, and so does a move between groups 1 and 2,
+the bulk FIFO keeps the order, and so does a move between groups 1 and 3,
 because the group of a reserved copy follows the present PMAC_MASK. After a
 move to an earlier group in another FIFO (bulk to express or reserved, express
 to reserved), the next copies of the queue can overtake copies of it still in
@@ -433,12 +435,11 @@ burst ahead             PMAC_MASK 0x01 on every port and dequeues on every
                         It reaches its queue head within the bound of section
                         2.3 (26 cycles) with class-1 broadcasts and a class-4
                         unicast, PRIORITY_MASK 0xD0 with class-6 broadcasts
-                        and a class-4 unicast (both reserved), class-7
-                        broadcasts and a class-5 unicast, and class-1
-                        broadcasts that also go to its port. With
-                        PRIORITY_MASK 0xC1 and class-0 broadcasts that also
-                        go to its port (reserved and preemptable there), it
-                        is held to one more round per reserved copy ahead
+                        and a class-4 unicast (both reserved), and class-7
+                        broadcasts and a class-5 unicast. So it does when the
+                        broadcasts also go to its port, with PRIORITY_MASK
+                        0xC1 and class 0 (reserved and preemptable there) and
+                        with class 1
 reserved under flood    PMAC_MASK 0x4F on every port, so class 6 is reserved
                         and preemptable, every port dequeueing, and a class-5
                         express broadcast every fourth cycle that keeps the
