@@ -33,37 +33,113 @@ module arn_qm_expand
   input  logic                                         link_exp_copy_take
 );
 
-  localparam class_mask_t [NUM_DEST-1:0] RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
+  localparam class_mask_t [NUM_DEST-1:0]    RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
+  localparam int                            ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
+  localparam int                            FILLING_LEVEL      = (FRAME_FIFO_DEPTH - ROOM_MARGIN) / 2;
+
+  typedef logic [ENTRY_W-1:0]          entry_t;
+  typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t  [NUM_DEST-1:0]                  express_map;
-  class_mask_t  [NUM_DEST-1:0]                  reserved_map_q;
-  class_mask_t  [NUM_DEST-1:0]                  express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              express_map;
+  class_mask_t  [NUM_DEST-1:0]                              reserved_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              express_map_q;
+  class_mask_t  [NUM_DEST-1:0]                              preempt_map_q;
 
-  qm_frame_t                                    frame_in;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]            fifo_wr_mask;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_wr_data;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_valid;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_wr_ready;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_valid;
-  logic         [NUM_COPY_FIFOS-1:0]            fifo_rd_ready;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]            fifo_rd_data;
-  frame_level_t [NUM_COPY_FIFOS-1:0]            fifo_level;
+  // frame FIFOs
+  qm_frame_t                                                frame_in;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                        fifo_wr_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_valid;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_ready;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_push;
+  logic         [NUM_COPY_FIFOS-1:0]                        fifo_pop;
+  entry_t       [NUM_COPY_FIFOS-1:0]                        wr_ptr_q;
+  entry_t       [NUM_COPY_FIFOS-1:0]                        rd_ptr_q;
+  frame_level_t [NUM_COPY_FIFOS-1:0]                        level_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_mask_q;
+  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_clear;
+  tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  entry_class_q;
+  entry_mask_t  [NUM_COPY_FIFOS-1:0]                        age_upper;
+  port_mask_t   [NUM_COPY_FIFOS-1:0]                        head_mask;
+  logic         [NUM_COPY_FIFOS-1:0]                        head_picked;
+  qm_frame_t    [NUM_COPY_FIFOS-1:0]                        entry_data;
 
-  port_mask_t   [NUM_COPY_FIFOS-1:0]            issued_mask_q;
-  copy_fifo_t                                   pick_fifo;
-  qm_frame_t                                    pick_frame;
-  port_mask_t                                   pick_remaining;
-  port_mask_t                                   pick_onehot;
-  port_t                                        pick_port;
-  logic                                         pick_last;
-  logic                                         pick_valid;
-  logic                                         load_e;
-  qm_copy_t                                     copy_next;
-  vlan_action_t                                 vlan_next;
-  rtag_action_t                                 rtag_next;
+  // queue choice per port
+  class_mask_t  [NUM_DEST-1:0]                              reserved_held;
+  class_mask_t  [NUM_DEST-1:0]                              express_held;
+  class_mask_t  [NUM_DEST-1:0]                              reserved_arriving;
+  class_mask_t  [NUM_DEST-1:0]                              express_arriving;
+  logic                                                     reserved_first;
+  logic         [NUM_DEST-1:0]                              select_valid;
+  tclass_t      [NUM_DEST-1:0]                              select_class;
+  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo;
+  logic         [NUM_DEST-1:0]                              rest_valid;
+  tclass_t      [NUM_DEST-1:0]                              rest_class;
+  copy_fifo_t   [NUM_DEST-1:0]                              rest_fifo;
+  logic         [NUM_DEST-1:0]                              select_valid_q;
+  tclass_t      [NUM_DEST-1:0]                              select_class_q;
+  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo_q;
+
+  // copy pick
+  entry_mask_t  [NUM_DEST-1:0]                              port_match;
+  entry_mask_t  [NUM_DEST-1:0]                              port_entry;
+  entry_t       [NUM_DEST-1:0]                              port_index;
+  port_mask_t                                               port_single;
+  port_mask_t                                               port_early;
+  logic                                                     pick_early;
+  entry_t                                                   bulk_next;
+  entry_t                                                   bulk_entry;
+  port_mask_t                                               bulk_mask;
+  port_mask_t                                               bulk_first;
+  port_mask_t                                               pick_upper;
+  port_mask_t                                               pick_first;
+  port_mask_t                                               pick_onehot;
+  port_mask_t                                               rr_upper_q;
+  logic                                                     pick_go;
+  port_t                                                    pick_port;
+  copy_fifo_t                                               pick_fifo;
+  entry_t                                                   pick_entry;
+  logic                                                     pick_valid_q;
+  port_t                                                    pick_port_q;
+  copy_fifo_t                                               pick_fifo_q;
+  entry_t                                                   pick_entry_q;
+
+  // copy register
+  qm_frame_t                                                pick_frame;
+  logic                                                     load_e;
+  qm_copy_t                                                 copy_next;
+  vlan_action_t                                             vlan_next;
+  rtag_action_t                                             rtag_next;
+
+  function automatic tclass_t top_class(class_mask_t classes);
+    top_class = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (classes[c]) begin
+        top_class = tclass_t'(c);
+      end
+    end
+  endfunction
+
+  // Reserved copies of a class the port does not preempt, then express
+  // copies, then reserved copies of a preemptable class, highest class first
+  // in each. Preemptable reserved copies go ahead of express copies while
+  // the reserved FIFO is filling, so that express load cannot hold an entry
+  // at its head until its room is gone.
+  function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
+                                                       class_mask_t preempt, logic filling);
+    if ((reserved & ~preempt) != '0) begin
+      return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
+    end else if (filling && (reserved != '0)) begin
+      return {1'b1, top_class(reserved), COPY_RESERVED};
+    end else if (express != '0) begin
+      return {1'b1, top_class(express), COPY_EXPRESS};
+    end else if (reserved != '0) begin
+      return {1'b1, top_class(reserved), COPY_RESERVED};
+    end
+    return {1'b0, tclass_t'(0), COPY_EXPRESS};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Class maps for admission
@@ -81,9 +157,11 @@ module arn_qm_expand
     if (!core_rst_n) begin
       reserved_map_q <= RESERVED_MAP_RESET;
       express_map_q  <= '0;
+      preempt_map_q  <= '0;
     end else begin
       reserved_map_q <= {NUM_DEST{regs_exp_priority_mask}};
       express_map_q  <= express_map;
+      preempt_map_q  <= sch_qm_pmac_mask;
     end
   end
 
@@ -123,101 +201,281 @@ module arn_qm_expand
   assign fifo_wr_mask[COPY_BULK]     = frer_qm_frame.admit_mask
                                      & ~(frer_qm_frame.reserved_mask | frer_qm_frame.express_mask);
 
-  always_comb begin
-    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
-      fifo_wr_data[f]            = frame_in;
-      fifo_wr_data[f].admit_mask = fifo_wr_mask[f];
-      fifo_wr_valid[f]           = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
-    end
-  end
-
   for (genvar f = 0; f < NUM_COPY_FIFOS; f++) begin : g_fifo
-    arn_fifo #(
+    assign fifo_wr_valid[f] = frer_qm_frame_valid && (fifo_wr_mask[f] != '0);
+    assign fifo_wr_ready[f] = (level_q[f] != FRAME_LEVEL_W'(FRAME_FIFO_DEPTH));
+    assign fifo_push[f]     = fifo_wr_valid[f] && fifo_wr_ready[f];
+
+    // An entry leaves from the head once every copy is picked, at the
+    // earliest in the cycle its last pick is read. A frame whose copies
+    // finished early keeps its entry until the frames ahead of it are done.
+    assign head_mask[f]   = copy_mask_q[f][rd_ptr_q[f]];
+    assign head_picked[f] = pick_valid_q && (pick_fifo_q == copy_fifo_t'(f)) && (pick_entry_q == rd_ptr_q[f]);
+    assign fifo_pop[f]    = (level_q[f] != '0) && (head_mask[f] == '0) && (!head_picked[f] || load_e);
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        wr_ptr_q[f] <= '0;
+        rd_ptr_q[f] <= '0;
+        level_q[f]  <= '0;
+      end else begin
+        if (fifo_push[f]) begin
+          wr_ptr_q[f] <= (wr_ptr_q[f] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : wr_ptr_q[f] + 1'b1;
+        end
+        if (fifo_pop[f]) begin
+          rd_ptr_q[f] <= (rd_ptr_q[f] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : rd_ptr_q[f] + 1'b1;
+        end
+        if (fifo_push[f] != fifo_pop[f]) begin
+          level_q[f] <= fifo_push[f] ? level_q[f] + 1'b1 : level_q[f] - 1'b1;
+        end
+      end
+    end
+
+    // copies still to pick, per entry
+    for (genvar e = 0; e < FRAME_FIFO_DEPTH; e++) begin : g_entry
+      assign age_upper[f][e] = (entry_t'(e) >= rd_ptr_q[f]);
+
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          copy_mask_q[f][e] <= '0;
+        end else if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
+          copy_mask_q[f][e] <= fifo_wr_mask[f];
+        end else if (copy_clear[f][e] != '0) begin
+          copy_mask_q[f][e] <= copy_mask_q[f][e] & ~copy_clear[f][e];
+        end
+      end
+
+      always_ff @(posedge core_clk) begin
+        if (fifo_push[f] && (wr_ptr_q[f] == entry_t'(e))) begin
+          entry_class_q[f][e] <= frame_in.tclass;
+        end
+      end
+    end
+
+    arn_flop_array #(
       .WIDTH ($bits(qm_frame_t)),
       .DEPTH (FRAME_FIFO_DEPTH),
-      .LW    (FRAME_LEVEL_W)
-    ) u_frame_fifo (
-      .clk      (core_clk),
-      .rst_n    (core_rst_n),
-      .wr_valid (fifo_wr_valid[f]),
-      .wr_ready (fifo_wr_ready[f]),
-      .wr_data  (fifo_wr_data[f]),
-      .rd_valid (fifo_rd_valid[f]),
-      .rd_ready (fifo_rd_ready[f]),
-      .rd_data  (fifo_rd_data[f]),
-      .level    (fifo_level[f])
+      .AW    (ENTRY_W)
+    ) u_frame_store (
+      .wr_clk  (core_clk),
+      .wr_en   (fifo_push[f]),
+      .wr_addr (wr_ptr_q[f]),
+      .wr_data (frame_in),
+      .rd_addr (pick_entry_q),
+      .rd_data (entry_data[f])
     );
 
-    assign qm_bm_fifo_room[f] = (fifo_level[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
+    assign qm_bm_fifo_room[f] = (level_q[f] <= FRAME_LEVEL_W'(FRAME_FIFO_DEPTH - ROOM_MARGIN));
   end
 
-  assign exp_regs_level    = fifo_level;
+  assign exp_regs_level    = level_q;
   assign exp_regs_overflow = |(fifo_wr_valid & ~fifo_wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Copy pick, reserved then express then bulk
+  // Queue choice per port
   // ---------------------------------------------------------------------------
-  // Every FIFO is checked every cycle, so a copy of an earlier FIFO
-  // overtakes a frame of a later one that is half expanded.
+  // Classes with copies per port. A frame written in this cycle is counted
+  // at once.
   always_comb begin
-    if (fifo_rd_valid[COPY_RESERVED]) begin
-      pick_fifo = COPY_RESERVED;
-    end else if (fifo_rd_valid[COPY_EXPRESS]) begin
-      pick_fifo = COPY_EXPRESS;
-    end else begin
-      pick_fifo = COPY_BULK;
-    end
-  end
-
-  assign pick_valid     = (fifo_rd_valid != '0);
-  assign pick_frame     = fifo_rd_data[pick_fifo];
-  assign pick_remaining = pick_frame.admit_mask & ~issued_mask_q[pick_fifo];
-  assign pick_onehot    = pick_remaining & (~pick_remaining + 1'b1);
-  assign pick_last      = ((pick_remaining & ~pick_onehot) == '0);
-
-  always_comb begin
-    pick_port = '0;
     for (int p = 0; p < NUM_DEST; p++) begin
-      if (pick_onehot[p]) begin
-        pick_port = port_t'(p);
+      reserved_held[p]     = '0;
+      express_held[p]      = '0;
+      reserved_arriving[p] = '0;
+      express_arriving[p]  = '0;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        if (copy_mask_q[COPY_RESERVED][e][p]) begin
+          reserved_held[p][entry_class_q[COPY_RESERVED][e]] = 1'b1;
+        end
+        if (copy_mask_q[COPY_EXPRESS][e][p]) begin
+          express_held[p][entry_class_q[COPY_EXPRESS][e]] = 1'b1;
+        end
+      end
+      if (fifo_push[COPY_RESERVED] && fifo_wr_mask[COPY_RESERVED][p]) begin
+        reserved_arriving[p][frame_in.tclass] = 1'b1;
+      end
+      if (fifo_push[COPY_EXPRESS] && fifo_wr_mask[COPY_EXPRESS][p]) begin
+        express_arriving[p][frame_in.tclass] = 1'b1;
       end
     end
   end
 
-  assign load_e = pick_valid && (!exp_link_copy_valid_e || link_exp_copy_take);
+  assign reserved_first = (level_q[COPY_RESERVED] >= FRAME_LEVEL_W'(FILLING_LEVEL));
 
+  // Each port's choice is made with its present queue and without it. The
+  // second is kept when this cycle's pick takes that queue's last copy, so
+  // the registered choice is always exact and no cycle is lost.
   always_comb begin
-    fifo_rd_ready            = '0;
-    fifo_rd_ready[pick_fifo] = load_e && pick_last;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      class_mask_t reserved_rest;
+      class_mask_t express_rest;
+      reserved_rest = reserved_held[p];
+      express_rest  = express_held[p];
+      if (select_fifo_q[p] == COPY_RESERVED) begin
+        reserved_rest[select_class_q[p]] = 1'b0;
+      end else begin
+        express_rest[select_class_q[p]] = 1'b0;
+      end
+      {select_valid[p], select_class[p], select_fifo[p]}
+        = choose_queue(reserved_held[p] | reserved_arriving[p], express_held[p] | express_arriving[p],
+                       preempt_map_q[p], reserved_first);
+      {rest_valid[p], rest_class[p], rest_fifo[p]}
+        = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
+                       preempt_map_q[p], reserved_first);
+    end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      issued_mask_q <= '0;
-    end else if (load_e) begin
-      issued_mask_q[pick_fifo] <= pick_last ? '0 : (issued_mask_q[pick_fifo] | pick_onehot);
+      select_valid_q <= '0;
+      select_class_q <= '0;
+      select_fifo_q  <= {NUM_DEST{COPY_EXPRESS}};
+    end else begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (pick_go && pick_onehot[p] && port_single[p]) begin
+          select_valid_q[p] <= rest_valid[p];
+          select_class_q[p] <= rest_class[p];
+          select_fifo_q[p]  <= rest_fifo[p];
+        end else begin
+          select_valid_q[p] <= select_valid[p];
+          select_class_q[p] <= select_class[p];
+          select_fifo_q[p]  <= select_fifo[p];
+        end
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Copy pick, round robin over ports
+  // ---------------------------------------------------------------------------
+  // oldest copy of each port's queue
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      entry_mask_t upper;
+      entry_mask_t pool;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        port_match[p][e] = select_valid_q[p] && copy_mask_q[select_fifo_q[p]][e][p]
+                           && (entry_class_q[select_fifo_q[p]][e] == select_class_q[p]);
+      end
+      upper          = port_match[p] & age_upper[select_fifo_q[p]];
+      pool           = (upper != '0) ? upper : port_match[p];
+      port_entry[p]  = pool & (~pool + 1'b1);
+      port_early[p]  = (port_match[p] != '0);
+      port_single[p] = ((port_match[p] & (port_match[p] - 1'b1)) == '0);
+    end
+  end
+
+  // Entries are encoded per port beside the round robin, to keep the
+  // encoder off the pick path.
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      port_index[p] = '0;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        port_index[p] = port_index[p] | ({ENTRY_W{port_entry[p][e]}} & entry_t'(e));
+      end
+    end
+  end
+
+  // Bulk copies are taken in delivery order, lowest port first, from the
+  // head entry or, once the head is done but not yet freed, the next one.
+  assign bulk_next  = (rd_ptr_q[COPY_BULK] == entry_t'(FRAME_FIFO_DEPTH - 1)) ? '0 : rd_ptr_q[COPY_BULK] + 1'b1;
+  assign bulk_entry = (head_mask[COPY_BULK] != '0) ? rd_ptr_q[COPY_BULK] : bulk_next;
+  assign bulk_mask  = copy_mask_q[COPY_BULK][bulk_entry];
+  assign bulk_first = bulk_mask & (~bulk_mask + 1'b1);
+
+  // Ports with reserved or express copies go first, round robin, so bulk
+  // copies to other ports never delay them.
+  assign pick_early  = (port_early != '0);
+  assign pick_upper  = port_early & rr_upper_q;
+  assign pick_first  = (pick_upper != '0) ? pick_upper : port_early;
+  assign pick_onehot = pick_early ? (pick_first & (~pick_first + 1'b1)) : bulk_first;
+  assign pick_go     = (pick_early || (bulk_mask != '0)) && (!pick_valid_q || load_e);
+
+  always_comb begin
+    pick_port  = '0;
+    pick_fifo  = COPY_BULK;
+    pick_entry = bulk_entry;
+    for (int p = 0; p < NUM_DEST; p++) begin
+      pick_port = pick_port | ({PORT_W{pick_onehot[p]}} & port_t'(p));
+    end
+    if (pick_early) begin
+      pick_fifo  = COPY_BULK;
+      pick_entry = '0;
+      for (int p = 0; p < NUM_DEST; p++) begin
+        pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & select_fifo_q[p]));
+        pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    copy_clear = '0;
+    for (int f = 0; f < NUM_COPY_FIFOS; f++) begin
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        for (int p = 0; p < NUM_DEST; p++) begin
+          if (f == int'(COPY_BULK)) begin
+            copy_clear[f][e][p] = pick_go && !pick_early && bulk_first[p] && (bulk_entry == entry_t'(e));
+          end else begin
+            copy_clear[f][e][p] = pick_go && pick_onehot[p] && (select_fifo_q[p] == copy_fifo_t'(f))
+                                  && port_entry[p][e];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rr_upper_q <= '0;
+    end else if (pick_go && pick_early) begin
+      for (int p = 0; p < NUM_DEST; p++) begin
+        rr_upper_q[p] <= ((pick_onehot & ((port_mask_t'(1) << p) - 1'b1)) != '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_fifo_q  <= COPY_BULK;
+      pick_entry_q <= '0;
+    end else if (pick_go || load_e) begin
+      pick_valid_q <= pick_go;
+      pick_fifo_q  <= pick_fifo;
+      pick_entry_q <= pick_entry;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (pick_go) begin
+      pick_port_q <= pick_port;
+    end
+  end
+
+  assign pick_frame = entry_data[pick_fifo_q];
+  assign load_e     = pick_valid_q && (!exp_link_copy_valid_e || link_exp_copy_take);
 
   // ---------------------------------------------------------------------------
   // Descriptor of the copy
   // ---------------------------------------------------------------------------
   always_comb begin
-    if (pick_frame.directed || (pick_port == port_t'(CPU_PORT))) begin
+    if (pick_frame.directed || (pick_port_q == port_t'(CPU_PORT))) begin
       vlan_next = VLAN_NONE;
     end else if (pick_frame.tagged_in) begin
-      vlan_next = pick_frame.untagged_mask[pick_port] ? VLAN_STRIP : VLAN_REWRITE;
+      vlan_next = pick_frame.untagged_mask[pick_port_q] ? VLAN_STRIP : VLAN_REWRITE;
     end else begin
-      vlan_next = pick_frame.untagged_mask[pick_port] ? VLAN_NONE : VLAN_ADD;
+      vlan_next = pick_frame.untagged_mask[pick_port_q] ? VLAN_NONE : VLAN_ADD;
     end
   end
 
   always_comb begin
-    if (pick_frame.directed || (pick_port == port_t'(CPU_PORT))) begin
+    if (pick_frame.directed || (pick_port_q == port_t'(CPU_PORT))) begin
       rtag_next = RTAG_KEEP;
     end else if (pick_frame.rtag_present) begin
-      rtag_next = pick_frame.rtag_carry_mask[pick_port] ? RTAG_KEEP : RTAG_STRIP;
-    end else if (pick_frame.seq_assigned && pick_frame.rtag_carry_mask[pick_port]) begin
+      rtag_next = pick_frame.rtag_carry_mask[pick_port_q] ? RTAG_KEEP : RTAG_STRIP;
+    end else if (pick_frame.seq_assigned && pick_frame.rtag_carry_mask[pick_port_q]) begin
       rtag_next = RTAG_INSERT;
     end else begin
       rtag_next = RTAG_KEEP;
@@ -226,7 +484,7 @@ module arn_qm_expand
 
   always_comb begin
     copy_next                       = '0;
-    copy_next.port                  = pick_port;
+    copy_next.port                  = pick_port_q;
     copy_next.timestamp             = pick_frame.timestamp;
     copy_next.desc.head             = pick_frame.head;
     copy_next.desc.length           = pick_frame.length;

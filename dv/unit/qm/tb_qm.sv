@@ -16,6 +16,7 @@ module tb_qm;
   localparam int ROOM_MARGIN   = 4;
   localparam int FIFO_DEPTH    = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
   localparam int LINK_LIMIT    = 6;                            // reserved or express copy, cycles to its head
+  localparam int ROUND_LIMIT   = 8 + 2 * NUM_DEST;             // the same behind a round of all ports
   localparam int ROOM_LEVEL    = FIFO_DEPTH - ROOM_MARGIN;     // highest level with room
   localparam int MIN_DATA      = 60;                           // padded length before the FCS
 
@@ -120,6 +121,8 @@ module tb_qm;
   longint pad_checks;                                          // heads padded after a strip
   longint rtag_checks [3];                                     // jobs per R-tag action
   longint metas_checked;
+  longint copies_delivered;
+  longint copies_linked;
 
   function automatic int popcount(port_mask_t mask);
     int n = 0;
@@ -425,7 +428,9 @@ module tb_qm;
       frer_qm_frame       <= pend_rec[ADMIT_DELAY-1];
       if (pend_valid[ADMIT_DELAY-1]) begin
         model_push(pend_rec[ADMIT_DELAY-1]);
+        copies_delivered <= copies_delivered + popcount(pend_rec[ADMIT_DELAY-1].admit_mask);
       end
+      copies_linked <= copies_linked + longint'(dut.enq_a_q);
       for (int i = ADMIT_DELAY - 1; i > 0; i--) begin
         pend_valid[i] <= pend_valid[i-1];
         pend_rec[i]   <= pend_rec[i-1];
@@ -870,7 +875,7 @@ module tb_qm;
              reserved_offered, low_cycles);
     $display("case express flood: %0d express frames (%0d copies) held, reserved copy at its head %0d cycles after delivery",
              express_level, express_level * popcount(bcast), waited);
-    if (waited > LINK_LIMIT) fail("reserved copy waited behind express copies");
+    if (waited > ROUND_LIMIT) fail("reserved copy waited longer than one round of the other ports");
     reg_access(1'b0, REG_FIFO_PEAK, '0, d, e);
     if (int'(d[23:16]) < ROOM_LEVEL || int'(d[23:16]) > FIFO_DEPTH) begin
       fail($sformatf("express FIFO peak %0d", d[23:16]));
@@ -1013,6 +1018,135 @@ module tb_qm;
     idle(8);
   endtask
 
+  // A unicast follows broadcasts from every other port that completed just
+  // before it, with the other ports dequeueing. It must be linked within one
+  // round of the other ports however many copies to them wait in its FIFO or
+  // an earlier one, and ahead of express copies of lower classes and of
+  // preemptable reserved copies to its own port.
+  task automatic case_burst_ahead();
+    localparam int TRIALS      = 5;
+    localparam int EGRESS_PORT = 1;
+    localparam int SOURCE_PORT = 2;
+    logic [31:0]   d;
+    logic          e;
+    frame_record_t rec;
+    port_mask_t    bcast;
+    int            pending;
+    int            waited;
+    int            worst;
+    int            limit;
+    string         reach;
+    class_mask_t   priority_masks [TRIALS] = '{8'hC0, 8'hD0, 8'hC0, 8'hC1, 8'hC0};
+    int            burst_classes  [TRIALS] = '{1, 6, 7, 0, 1};
+    int            unicast_class  [TRIALS] = '{4, 4, 5, 4, 4};
+    bit            to_egress      [TRIALS] = '{0, 0, 0, 1, 1};
+
+    worst = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h01;
+      priority_mask_model = priority_masks[trial];
+      reg_access(1'b1, REG_PRIORITY, 32'(priority_masks[trial]), d, e);
+      idle(8);
+      req_idle_max = 0;
+      allow_discard = 1'b0;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p != EGRESS_PORT);
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (i == EGRESS_PORT || i == SOURCE_PORT) continue;
+        bcast    = '1;
+        bcast[i] = 1'b0;
+        bcast[CPU_PORT] = 1'b0;
+        bcast[EGRESS_PORT] = to_egress[trial];
+        rec = make_frame(burst_classes[trial], bcast);
+        rec.ingress_port = port_t'(i);
+        offer(rec);
+      end
+      if (fifo_of(EGRESS_PORT, unicast_class[trial])
+          != ((trial == 1) ? COPY_RESERVED : COPY_EXPRESS)) begin
+        fail("burst ahead case configuration");
+      end
+      rec = make_frame(unicast_class[trial], port_mask_t'(1) << EGRESS_PORT);
+      rec.ingress_port = port_t'(SOURCE_PORT);
+      pending = int'(copies_delivered - copies_linked);
+      for (int i = 0; i < ADMIT_DELAY; i++) begin
+        if (pend_valid[i]) pending += popcount(pend_rec[i].admit_mask);
+      end
+      if (pending <= ROUND_LIMIT) fail("too few copies waiting ahead of the unicast");
+      offer(rec);
+      link_wait(EGRESS_PORT, unicast_class[trial], 1000, waited);
+      reach = to_egress[trial] ? " to every port" : "";
+      limit = ROUND_LIMIT;
+      $display("case burst ahead: PRIORITY_MASK %h, class %0d broadcasts%s, class %0d copy at its head %0d cycles after delivery, %0d copies waiting ahead, limit %0d",
+               priority_masks[trial], burst_classes[trial], reach,
+               unicast_class[trial], waited, pending, limit);
+      if (waited > limit) fail("unicast waited for copies to other ports or of lower rank");
+      if (waited > worst) worst = waited;
+      drain();
+    end
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    priority_mask_model = 8'hC0;
+    reg_access(1'b1, REG_PRIORITY, 32'h0000_00C0, d, e);
+    idle(8);
+    $display("case burst ahead: worst %0d cycles of %0d", worst, ROUND_LIMIT);
+  endtask
+
+  // Class 6 is reserved and preemptable at every port, and an express
+  // class-5 broadcast every fourth cycle keeps the express FIFO at its
+  // threshold while every port dequeues. Reserved unicasts of class 6 to one
+  // port and of class 7 to another, each every 30 cycles, must never be
+  // refused.
+  task automatic case_reserved_under_flood();
+    localparam int CYCLES       = 6000;
+    localparam int FLOOD_PERIOD = 4;
+    localparam int STREAM_GAP   = 30;
+    port_mask_t bcast;
+    longint     refused_before;
+    longint     express_before;
+    int         offered;
+    int         peak;
+    logic [31:0] d;
+    logic        e;
+
+    for (int p = 0; p < NUM_PORTS; p++) sch_qm_pmac_mask[p] = 8'h4F;
+    if (fifo_of(4, 6) != COPY_RESERVED || fifo_of(4, 5) != COPY_EXPRESS) fail("flood case configuration");
+    req_idle_max  = 0;
+    allow_discard = 1'b0;
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b1;
+    idle(8);
+    bcast           = '1;
+    bcast[0]        = 1'b0;
+    bcast[CPU_PORT] = 1'b0;
+    refused_before  = copies_refused[COPY_RESERVED];
+    express_before  = copies_refused[COPY_EXPRESS];
+    offered         = 0;
+    peak            = 0;
+    for (int i = 0; i < CYCLES; i++) begin
+      if (i % FLOOD_PERIOD == 0) begin
+        offer(make_frame(5, bcast));
+      end else if (i % STREAM_GAP == 1) begin
+        offer(make_frame(6, port_mask_t'(1) << 4));
+        offered++;
+      end else if (i % STREAM_GAP == STREAM_GAP / 2 + 1) begin
+        offer(make_frame(7, port_mask_t'(1) << 3));
+        offered++;
+      end else begin
+        idle(1);
+      end
+      if (int'(dut.fifo_level[COPY_RESERVED]) > peak) peak = int'(dut.fifo_level[COPY_RESERVED]);
+    end
+    $display("case reserved under flood: %0d reserved copies offered, %0d refused, reserved FIFO peak %0d of %0d, %0d express copies refused",
+             offered, copies_refused[COPY_RESERVED] - refused_before, peak, FIFO_DEPTH,
+             copies_refused[COPY_EXPRESS] - express_before);
+    if (copies_refused[COPY_EXPRESS] == express_before) fail("the express flood never reached its threshold");
+    if (copies_refused[COPY_RESERVED] != refused_before) fail("reserved copies refused under an express flood");
+    drain();
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    idle(8);
+  endtask
+
   // Every descriptor is taken with no dequeue, links stop, and all return.
   task automatic case_pool_exhaustion();
     logic [31:0] d;
@@ -1092,6 +1226,8 @@ module tb_qm;
     sch_qm_pmac_mask   = '0;
     priority_mask_model = 8'hC0;
     rule_quiet         = 0;
+    copies_delivered   = 0;
+    copies_linked      = 0;
     map_checks         = 0;
     foreach (copies_refused[f]) copies_refused[f] = 0;
     req_idle_max       = 0;
@@ -1118,6 +1254,8 @@ module tb_qm;
     case_express_flood();
     case_mask_change();
     case_mask_write_at_threshold();
+    case_burst_ahead();
+    case_reserved_under_flood();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
