@@ -864,19 +864,19 @@ each trial in nanoseconds, core cycles and byte times, and the worst trial
 with its make target (``make top-default.residence_busy``), and fail when the
 worst trial exceeds the limit. With port 0 preempting and the arrival phase
 swept over the egress clock period, the worst of eight trials behind a
-9,216-byte frame was 172.9 ns (77.8 core cycles) in
+9,216-byte frame was 175.5 ns (79.0 core cycles) in
 ``make top-default.residence_busy``, and the worst of four trials on an idle
-port was 152.1 ns in ``make top-default.residence_idle``. The residence is measured from the cycle
+port was 156.9 ns in ``make top-default.residence_idle``. The residence is measured from the cycle
 that carries the last FCS byte at the receive pins to the cycle that carries
 the start character at the transmit pins.
 
 With every port but the egress port transmitting, the worst residences of
-eight trials were 186.9 ns (class 7) and 174.0 ns (class 5) in
-``make top-default.residence_loaded``, 184.9 ns (class 7) and 191.4 ns
-(class 5) in ``make top-large.residence_loaded``, and 184.8 ns (class 7) and
+eight trials were 180.5 ns (class 7) and 186.6 ns (class 5) in
+``make top-default.residence_loaded``, 197.6 ns (class 7) and 191.4 ns
+(class 5) in ``make top-large.residence_loaded``, and 185.0 ns (class 7) and
 185.1 ns (class 5) in ``make top-large.residence_starts``, each with seed 1.
-In the twelve-port runs the eleven loaded ports carried 10.05 lines between
-them with long frames and 11.00 lines with short ones. With long frames, 8
+In the twelve-port runs the eleven loaded ports carried 10.09 lines between
+them with long frames and 11.00 lines with short ones. With long frames, 7
 stream frames were lost at a full receive FIFO (``RX_OVERFLOW``).
 
 The throughput tests print the frames a second and the frame bits a second

@@ -924,10 +924,10 @@ Offset          Name                         Access Reset        Description
 0x000           CLASS_MODE                   RW     0x00000000   Bits 2c+1:2c, mode of class c: 0 strict,
                                                                  1 credit-based, 2 best-effort, 3 strict
 0x004           PMAC_MASK                    RW     0x00000000   Bits 7:0, preemptable classes. A class
-                                                                 that carries reserved or time-critical
-                                                                 express streams must also be set in
-                                                                 PRIORITY_MASK of the queue manager
-                                                                 (Arnhem-TSN Queue Manager, section 2)
+                                                                 that carries reserved streams must also
+                                                                 be set in PRIORITY_MASK of the queue
+                                                                 manager (Arnhem-TSN Queue Manager,
+                                                                 section 2)
 0x008           LINE_RATE                    RW     0x0002C71C   Bits 23:0, line bytes per cycle, 8.16
 0x00C           SELECT_LEAD                  RW     0x000000C0   Bits 15:0, selection lead in bytes
 0x010           GUARD_BAND                   RW     0x00000000   Bits 15:0, extra guard band in bytes

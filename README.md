@@ -58,17 +58,17 @@ build unless stated.
 | Figure | Result | Target |
 |---|---|---|
 | Eight ports, any-to-any unicast, 64-byte frames (`make top-default.line_rate`) | 99.7 to 99.9% of line rate per port, 118.8 Mframe/s in all, no loss | line rate, no loss |
-| Eight ports, any-to-any unicast, 64 to 9,216 bytes at full offer (`make top-default.line_rate`) | no loss, egress keeps pace and ends 7.52 to 7.57 us after ingress, within one stored 9,216-byte frame plus 1 us | line rate, no loss |
+| Eight ports, any-to-any unicast, 64 to 9,216 bytes at full offer (`make top-default.line_rate`) | no loss, egress keeps pace and ends 7.55 to 7.57 us after ingress, within one stored 9,216-byte frame plus 1 us | line rate, no loss |
 | Eight ports, sizes drawn per port, destinations changing every few frames (`make top-default.line_rate_shuffle`) | 76.68 Gb/s in all, no loss, at most 21,727 bytes waiting at one port | line rate, no loss |
 | Four ports, 64 to 9,216 bytes, small build (`make top-small.line_rate`) | no loss, egress ends 7.51 us after ingress | line rate, no loss |
 | RTL line and branch coverage over every unit and top-level run (`make coverage`) | 99.0% of lines and 98.4% of branches, every unit at 94.2% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
-| Residence of an express frame, egress idle, worst of 4 trials (`make top-default.residence_idle`) | 152.1 ns | 120 core cycles + 143 byte times (381.1 ns) |
-| Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 172.9 ns (77.8 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of an express frame, egress idle, worst of 4 trials (`make top-default.residence_idle`) | 156.9 ns | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 175.5 ns (79.0 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
 | Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.11 us of 8.14 us (strict class 7), 8.59 us of 16.74 us (credit class 6), 15.71 us of 38.43 us (credit class 5, sharing the metered stream's queue), 15.93 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
 | The same with the flood preemptable on the egress port (`make top-default.isolation_preempt`) | zero loss; worst 0.18 us of 1.98 us (class 7), 4.67 us of 10.58 us (class 6), 12.85 us of 30.35 us (class 5), 15.90 us of 17.69 us (class 4) | zero loss, within each stream's bound |
-| Residence of an express frame of class 4 to 7 on twelve ports, behind a 9,216-byte preemptable frame and 132 broadcast copies of classes 0 to 3, worst of 8 trials (`make top-large.residence_burst`) | 220.0 ns | 120 core cycles + 143 byte times (381.1 ns) |
-| Residence of a class-7 frame on twelve ports with PMAC_MASK 0x01 everywhere, behind 121 express copies of class-1 broadcasts (`make top-large.residence_reserved_burst`), and of a class-4 frame behind the same (`make top-large.residence_express_burst`) | 229.9 ns (class 7, in PRIORITY_MASK); 688.6 ns (class 4, missed, see the known-issues list) | 120 core cycles + 143 byte times (381.1 ns) |
-| Residence of an express frame behind a 9,216-byte preemptable frame with every other port transmitting, worst of 8 trials per class (`make top-default.residence_loaded`, `make top-large.residence_loaded`) | 186.9 ns at eight ports, 191.4 ns at twelve | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of an express frame of class 4 to 7 on twelve ports, behind a 9,216-byte preemptable frame and 132 broadcast copies of classes 0 to 3, worst of 8 trials (`make top-large.residence_burst`) | 226.4 ns | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of a class-7 frame on twelve ports with PMAC_MASK 0x01 everywhere, behind 121 express copies of class-1 broadcasts (`make top-large.residence_reserved_burst`), and of a class-4 frame behind the same (`make top-large.residence_express_burst`) | 270.0 ns (class 7, reserved); 270.0 ns (class 4, express) | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of an express frame behind a 9,216-byte preemptable frame with every other port transmitting, worst of 8 trials per class (`make top-default.residence_loaded`, `make top-large.residence_loaded`) | 186.6 ns at eight ports, 197.6 ns at twelve | 120 core cycles + 143 byte times (381.1 ns) |
 | Twelve ports flooding 18 frames each of 64 to 1,504 bytes, 40% broadcast, random PMAC_MASK, with and without preemption (`make top-large.flood_preempt`, `make top-large.flood_preempt_off`) | no transmit underrun, every copy admitted is delivered (1,039 of 1,041 and 1,137 of 1,151 copies, the rest lost whole at a full receive FIFO and counted) | no frame in progress starved |
 | Gate transition against its scheduled PTP time, at the scheduler's gate state (`make unit-sched`) | worst 2.111 ns over 1,099 transitions | one core cycle (2.222 ns) |
 | Gate transition at the top level, at the gate-state register read with the time base fraction, 376 transitions across a swap and two time steps (`make top-default.gate_timing`), and with entries of 1 to 5 core cycles (`make top-default.gate_short_entries`) | worst 2.111 ns | one core cycle (2.222 ns) |
