@@ -689,3 +689,97 @@ findings are listed in the following table.
        port FIFOs hold 16, so no frame was ever marked at the pins.
        ``PORT_TX_FIFO_DEPTH`` and ``CPU_TX_FIFO_DEPTH`` now give both depths.
      - ``top-large.flood_preempt`` and ``flood_preempt_off`` (seeds 1 to 3).
+
+1.8 Review of the per-port expansion, the start order and the start threshold
+-----------------------------------------------------------------------------
+
+The per-port copy expansion of the queue manager, the order of frame starts
+in the reader and the start threshold of the port MAC were reviewed from
+their documents and RTL, while they were being made, by a reviewer who had
+no part in them. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R5-1
+     - Twelve ports. On ten of them the guard hold suspends a preemptable
+       frame before a window that opens only class 5, and an eleventh port
+       is idle with a class-5 frame. The idle port's start waits until the
+       suspended frames resume after the window, which exceeds the bound of
+       Egress Scheduler section 6.2.2. A busy port may start only one
+       express frame while a start waits, so the second class-5 frame of
+       each busy port also starts after its gate has closed.
+     - high
+     - Open. Either the bound counts a port that a hold keeps busy, or a
+       suspended frame stops holding the start closed. The express starts
+       of a busy port must not wait for the length of a hold.
+     - No test yet.
+   * - R5-2
+     - Twelve ports. Ten ports are busy with 1,518-byte preemptable frames,
+       and an idle port waits for a start. A busy port's first express
+       frame is sent. A second one that arrives later waits until the idle
+       port starts, up to 2,278 ns. Its residence therefore exceeds
+       381.1 ns although its line holds only a preemptable frame.
+     - high
+     - Open. Express starts on a busy port must not wait for the start
+       order, and the bound of the wait must count the line time that
+       they add.
+     - No test yet.
+   * - R5-3
+     - The bound of two frames per busy port leaves out frames that have
+       been read in full and still wait ahead on the line. They can hold
+       up to 16 words in the express FIFO, and 25 in the preemptable FIFO
+       and its MAC merge queue. Take the last 13 words of an express
+       frame, then a 1,518-byte express frame and a 1,518-byte preemptable
+       frame. The port stays busy for about 2,620 ns against the bound of
+       2,278 ns.
+     - medium
+     - Open. The bound must count those words, and so must the reset
+       values of LATENCY_SPREAD and the value allowed for frames of 1,518
+       bytes.
+     - No test yet. The figures are derived.
+   * - R5-4
+     - ``FRAME_PORT_LIMIT`` accepts 1 to 10 in every build. Set to 1 in
+       the eight-port build, it makes a frame picked at a gate opening wait
+       for another port's frame, about 2.3 us for 1,518 bytes. The reset
+       LATENCY_SPREAD of 209 ns assumes no such wait, so a frame picked in
+       a short window can cross the close.
+     - medium
+     - Open. Egress Scheduler section 6.2.3 must give the spread for every
+       limit below the port count, or the register must refuse those
+       values.
+     - No test yet.
+   * - R5-5
+     - PRIORITY_MASK 0xC0 and PMAC_MASK 0x4F on every port, so class 6 is
+       reserved and preemptable. A 64-byte class-5 express broadcast
+       arrives every 4 cycles. A port then takes its class-6 copies only
+       when it has no express copy, so the class-6 entry at the head of
+       the reserved FIFO waits. The FIFO fills behind it, and admission
+       refuses reserved copies of every class to every port.
+     - high
+     - Open. Reserved copies of a preemptable class need a share of the
+       expansion that express copies cannot take.
+     - No test yet. On the unit bench, with every port dequeueing and
+       unicasts of class 6 and 7 below line rate, 282 of 300 reserved
+       copies were refused. None were refused with PMAC_MASK 0x0F, or
+       with the copies expanded in FIFO order.
+   * - R5-6
+     - An express copy can now reach its queue head up to ``2 x NUM_DEST +
+       4`` cycles later than before, one round of all ports. With that
+       added, the derived latency terms exceed the residence target of
+       381.1 ns by 16.3 ns at eight ports and by 87.4 ns at twelve.
+     - medium
+     - None in the queue manager alone. The known-issues list keeps the
+       derived excess, with these figures.
+     - None. The figures are derived (Queue Manager, section 2.3, and
+       Egress Scheduler, section 6.2.3).
+
+The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
+3.5.3) gave no finding. The cases worked were ``TX_THRESHOLD`` 0 to 3,
+frames of two, three, and four or more words, and a resumed fragment.
