@@ -712,33 +712,37 @@ no part in them. The findings are listed in the following table.
        frame before a window that opens only class 5, and an eleventh port
        is idle with a class-5 frame. The idle port's start waits until the
        suspended frames resume after the window, which exceeds the bound of
-       Egress Scheduler section 6.2.2. A busy port may start only one
-       express frame while a start waits, so the second class-5 frame of
-       each busy port also starts after its gate has closed.
+       Egress Scheduler section 6.2.2. While a start waits, a busy port
+       sends express frames only within its budget of 512 bytes. The first
+       1,518-byte class-5 frame of each held port spends that budget, so
+       the second also starts after its gate has closed.
      - high
      - Open. Either the bound counts a port that a hold keeps busy, or a
        suspended frame stops holding the start closed. The express starts
        of a busy port must not wait for the length of a hold.
      - No test yet.
    * - R5-2
-     - Twelve ports. Ten ports are busy with 1,518-byte preemptable frames,
-       and an idle port waits for a start. A busy port's first express
-       frame is sent. A second one that arrives later waits until the idle
-       port starts, up to 2,278 ns. Its residence therefore exceeds
-       381.1 ns although its line holds only a preemptable frame.
+     - Twelve ports. Ten ports are busy with 9,216-byte preemptable frames,
+       and an idle port waits for a start. One busy port sends a 1,518-byte
+       express frame during the wait, which spends its express budget. A
+       64-byte express frame arrives there after that frame has left. It
+       waits until its port has read the rest of its preemptable frame or
+       the idle port starts, several microseconds. Its residence therefore
+       exceeds 381.1 ns although its line holds only a preemptable frame.
      - high
      - Open. Express starts on a busy port must not wait for the start
-       order, and the bound of the wait must count the line time that
-       they add.
+       order, and the bound of the wait must count the line time that they
+       add.
      - No test yet.
    * - R5-3
-     - The bound of two frames per busy port leaves out frames that have
-       been read in full and still wait ahead on the line. They can hold
-       up to 16 words in the express FIFO, and 25 in the preemptable FIFO
-       and its MAC merge queue. Take the last 13 words of an express
-       frame, then a 1,518-byte express frame and a 1,518-byte preemptable
-       frame. The port stays busy for about 2,620 ns against the bound of
-       2,278 ns.
+     - The bound of the wait counts the express frames charged during the
+       wait and the rest of one preemptable frame. It leaves out frames
+       that were read in full before the wait began and still wait ahead
+       on the line, in the transmit FIFOs and the MAC merge queue. Take
+       frames of up to 1,518 bytes, with 13 words of an express frame and
+       24 words of a preemptable frame still queued. Four 64-byte express
+       frames and one 1,518-byte express frame are sent in the wait. The
+       port stays busy for about 3.5 us against the bound of 2,687.6 ns.
      - medium
      - Open. The bound must count those words, and so must the reset
        values of LATENCY_SPREAD and the value allowed for frames of 1,518
