@@ -715,11 +715,14 @@ no part in them. The findings are listed in the following table.
        Egress Scheduler section 6.2.2. While a start waits, a busy port
        sends express frames only within its budget of 512 bytes. The first
        1,518-byte class-5 frame of each held port spends that budget, so
-       the second also starts after its gate has closed.
+       the second also starts after its gate has closed. A port whose
+       ``TX_ENABLE`` is clear keeps a started frame, and so its port busy,
+       in the same way.
      - high
-     - Open. Either the bound counts a port that a hold keeps busy, or a
-       suspended frame stops holding the start closed. The express starts
-       of a busy port must not wait for the length of a hold.
+     - Open, and named in the known-issues list. Either the bound counts a
+       port that a hold keeps busy, or a suspended frame stops holding the
+       start closed. The express starts of a busy port must not wait for
+       the length of a hold.
      - No test yet.
    * - R5-2
      - Twelve ports. Ten ports are busy with 9,216-byte preemptable frames,
@@ -730,9 +733,9 @@ no part in them. The findings are listed in the following table.
        the idle port starts, several microseconds. Its residence therefore
        exceeds 381.1 ns although its line holds only a preemptable frame.
      - high
-     - Open. Express starts on a busy port must not wait for the start
-       order, and the bound of the wait must count the line time that they
-       add.
+     - Open, and named in the known-issues list. Express starts on a busy
+       port must not wait for the start order, and the bound of the wait
+       must count the line time that they add.
      - No test yet.
    * - R5-3
      - The bound of the wait counts the express frames charged during the
@@ -744,10 +747,10 @@ no part in them. The findings are listed in the following table.
        frames and one 1,518-byte express frame are sent in the wait. The
        port stays busy for about 3.5 us against the bound of 2,687.6 ns.
      - medium
-     - Open. The bound must count those words, and so must the reset
-       values of LATENCY_SPREAD and the value allowed for frames of 1,518
-       bytes.
-     - No test yet. The figures are derived.
+     - The bound of Egress Scheduler section 6.2.2 counts up to 41 such
+       words, 1,360 bytes, and the reset values of LATENCY_SPREAD and the
+       value allowed for frames of 1,518 bytes follow it (see R5-7).
+     - None. The figures are derived.
    * - R5-4
      - ``FRAME_PORT_LIMIT`` accepts 1 to 10 in every build. Set to 1 in
        the eight-port build, it makes a frame picked at a gate opening wait
@@ -755,10 +758,10 @@ no part in them. The findings are listed in the following table.
        LATENCY_SPREAD of 209 ns assumes no such wait, so a frame picked in
        a short window can cross the close.
      - medium
-     - Open. Egress Scheduler section 6.2.3 must give the spread for every
-       limit below the port count, or the register must refuse those
-       values.
-     - No test yet.
+     - Egress Scheduler section 6.2.2 counts the wait in every build, and
+       section 6.2.3 gives the start terms that software adds to
+       LATENCY_SPREAD when it lowers ``FRAME_PORT_LIMIT``.
+     - None.
    * - R5-5
      - PRIORITY_MASK 0xC0 and PMAC_MASK 0x4F on every port, so class 6 is
        reserved and preemptable. A 64-byte class-5 express broadcast
@@ -779,10 +782,21 @@ no part in them. The findings are listed in the following table.
        added, the derived latency terms exceed the residence target of
        381.1 ns by 16.3 ns at eight ports and by 87.4 ns at twelve.
      - medium
-     - None in the queue manager alone. The known-issues list keeps the
-       derived excess, with these figures.
+     - None in the queue manager alone, because the other terms belong to
+       the scheduler and the reader. The known-issues row on the latency
+       terms must carry these figures.
      - None. The figures are derived (Queue Manager, section 2.3, and
        Egress Scheduler, section 6.2.3).
+   * - R5-7
+     - The 41 words of R5-3 are counted with the FCS, preamble and gap of
+       two frames. They can belong to many short frames, 7 of 64 bytes in
+       the express FIFO and 11 in the preemptable FIFO and queue, which take
+       1,584 bytes and the first word of the next frame on the line, 256
+       bytes (205 ns) more than the 1,360 counted.
+     - low
+     - Open. The term must count 24 bytes for every two queued words, or
+       bound the complete frames that the FIFOs hold.
+     - None. The figures are derived.
 
 The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
 3.5.3) gave no finding. The cases worked were ``TX_THRESHOLD`` 0 to 3,
