@@ -765,17 +765,17 @@ no part in them. The findings are listed in the following table.
    * - R5-5
      - PRIORITY_MASK 0xC0 and PMAC_MASK 0x4F on every port, so class 6 is
        reserved and preemptable. A 64-byte class-5 express broadcast
-       arrives every 4 cycles. A port then takes its class-6 copies only
-       when it has no express copy, so the class-6 entry at the head of
-       the reserved FIFO waits. The FIFO fills behind it, and admission
-       refuses reserved copies of every class to every port.
+       arrives every 4 cycles. With a port's express copies taken ahead of
+       its preemptable reserved copies, the class-6 entry at the head of
+       the reserved FIFO waits while the flood lasts. The FIFO fills behind
+       it, and admission refuses reserved copies of every class to every
+       port.
      - high
-     - Open. Reserved copies of a preemptable class need a share of the
-       expansion that express copies cannot take.
-     - No test yet. On the unit bench, with every port dequeueing and
-       unicasts of class 6 and 7 below line rate, 282 of 300 reserved
-       copies were refused. None were refused with PMAC_MASK 0x0F, or
-       with the copies expanded in FIFO order.
+     - Each port takes all its reserved copies, express classes first,
+       before its express copies (Arnhem-TSN Queue Manager, section 2.3).
+       R5-8 gives the cost.
+     - ``unit-qm`` case ``reserved under flood``. On the unit bench, 282 of
+       300 reserved copies were refused before the fix, and none after.
    * - R5-6
      - An express copy can now reach its queue head up to ``2 x NUM_DEST +
        4`` cycles later than before, one round of all ports. With that
@@ -797,6 +797,23 @@ no part in them. The findings are listed in the following table.
      - Open. The term must count 24 bytes for every two queued words, or
        bound the complete frames that the FIFOs hold.
      - None. The figures are derived.
+   * - R5-8
+     - PMAC_MASK 0x01 on every port and PRIORITY_MASK 0xC1, so class 0
+       carries reserved streams and is preemptable. Each of six ports sends
+       a class-1 express broadcast to every other port and a class-0
+       unicast to port E, and then a class-4 unicast to E follows. E takes
+       the six class-0 copies first, one round of all ports each, although
+       on the line the express frame would pass them. In the twelve-port
+       build ten such copies cost about 260 cycles (580 ns), which exceeds
+       the residence target of 381.1 ns.
+     - high
+     - Open. Express copies must stay ahead of preemptable reserved copies
+       while the reserved FIFO still has room to spare, and R5-5 must stay
+       fixed.
+     - No test yet. On the unit bench the class-4 copy reached its queue
+       head after 71 cycles with the six class-0 copies and after 11
+       without them. With express copies ahead of preemptable reserved
+       copies it took 21 cycles.
 
 The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
 3.5.3) gave no finding. The cases worked were ``TX_THRESHOLD`` 0 to 3,
