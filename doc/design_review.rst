@@ -804,8 +804,8 @@ no part in them. The findings are listed in the following table.
        unicast to port E, and then a class-4 unicast to E follows. E takes
        the six class-0 copies first, one round of all ports each, although
        on the line the express frame would pass them. In the twelve-port
-       build ten such copies cost about 260 cycles (580 ns), which exceeds
-       the residence target of 381.1 ns.
+       build ten such copies, with ten broadcasts, cost about 240 cycles
+       (530 ns), which exceeds the residence target of 381.1 ns.
      - high
      - Open. Express copies must stay ahead of preemptable reserved copies
        while the reserved FIFO still has room to spare, and R5-5 must stay
