@@ -783,8 +783,8 @@ no part in them. The findings are listed in the following table.
        381.1 ns by 16.3 ns at eight ports and by 87.4 ns at twelve.
      - medium
      - None in the queue manager alone, because the other terms belong to
-       the scheduler and the reader. The known-issues row on the latency
-       terms must carry these figures.
+       the scheduler and the reader. The known-issues list gives these
+       figures.
      - None. The figures are derived (Queue Manager, section 2.3, and
        Egress Scheduler, section 6.2.3).
    * - R5-7
@@ -807,9 +807,9 @@ no part in them. The findings are listed in the following table.
        build ten such copies, with ten broadcasts, cost about 240 cycles
        (530 ns), which exceeds the residence target of 381.1 ns.
      - high
-     - Open. Express copies must stay ahead of preemptable reserved copies
-       while the reserved FIFO still has room to spare, and R5-5 must stay
-       fixed.
+     - Open, and named in the known-issues list. Express copies must stay
+       ahead of preemptable reserved copies while the reserved FIFO still
+       has room to spare, and R5-5 must stay fixed.
      - No test yet. On the unit bench the class-4 copy reached its queue
        head after 71 cycles with the six class-0 copies and after 11
        without them. With express copies ahead of preemptable reserved
