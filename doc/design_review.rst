@@ -814,7 +814,23 @@ no part in them. The findings are listed in the following table.
        head after 71 cycles with the six class-0 copies and after 11
        without them. With express copies ahead of preemptable reserved
        copies it took 21 cycles.
+   * - R5-9
+     - A resumed fragment now waits for four words in hand or its last word
+       (Port MAC, section 3.5.3). Egress Scheduler section 6.2.1 still
+       bounds the release of ``sch_mac_hold`` to a resume at 25.6 ns,
+       because the queue of a suspended frame is full, and the latency
+       probe checks every release against that bound. A hold that cuts a
+       frame with three words in hand and is released at once leaves the
+       resume waiting for the reader.
+     - low
+     - Open. Section 6.2.1 must bound a resume with the four-word
+       condition, and the probe must check a release only with four words
+       in hand.
+     - ``unit-mac_tx`` case ``resume_starved`` holds such a resume for 200
+       core cycles. No top-level run yet.
 
 The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
-3.5.3) gave no finding. The cases worked were ``TX_THRESHOLD`` 0 to 3,
-frames of two, three, and four or more words, and a resumed fragment.
+3.5.3) gave no finding in the MAC itself. The cases worked were
+``TX_THRESHOLD`` 0 to 3, frames of two, three, and four or more words, and a
+resumed fragment. R5-9 is the one place where they conflict with the
+scheduler's document.
