@@ -745,7 +745,8 @@ no part in them. The findings are listed in the following table.
        frames of up to 1,518 bytes, with 13 words of an express frame and
        24 words of a preemptable frame still queued. Four 64-byte express
        frames and one 1,518-byte express frame are sent in the wait. The
-       port stays busy for about 3.5 us against the bound of 2,687.6 ns.
+       port stays busy for about 3.5 us against the bound then stated,
+       2,687.6 ns.
      - medium
      - The bound of Egress Scheduler section 6.2.2 counts up to 41 such
        words, 1,360 bytes, and the reset values of LATENCY_SPREAD and the
@@ -800,8 +801,8 @@ no part in them. The findings are listed in the following table.
    * - R5-8
      - PMAC_MASK 0x01 on every port and PRIORITY_MASK 0xC1, so class 0
        carries reserved streams and is preemptable. Each of six ports sends
-       a class-1 express broadcast to every other port and a class-0
-       unicast to port E, and then a class-4 unicast to E follows. E takes
+       a class-1 express broadcast to every port but E and a class-0
+       unicast to E, and then a class-4 unicast to E follows. E takes
        the six class-0 copies first, one round of all ports each, although
        on the line the express frame would pass them. In the twelve-port
        build ten such copies, with ten broadcasts, cost about 240 cycles
