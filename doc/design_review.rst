@@ -772,11 +772,12 @@ no part in them. The findings are listed in the following table.
        it, and admission refuses reserved copies of every class to every
        port.
      - high
-     - Each port takes all its reserved copies, express classes first,
-       before its express copies (Arnhem-TSN Queue Manager, section 2.3).
-       R5-8 gives the cost.
+     - A port takes its reserved copies of preemptable classes ahead of
+       its express copies while the reserved FIFO holds ``(2 x NUM_PORTS +
+       1) / 2`` frames or more (Arnhem-TSN Queue Manager, section 2.3).
      - ``unit-qm`` case ``reserved under flood``. On the unit bench, 282 of
-       300 reserved copies were refused before the fix, and none after.
+       300 reserved copies were refused before the fix, and none after,
+       with at most 9 of 21 entries held.
    * - R5-6
      - An express copy can now reach its queue head up to ``2 x NUM_DEST +
        4`` cycles later than before, one round of all ports. With that
@@ -808,13 +809,13 @@ no part in them. The findings are listed in the following table.
        build ten such copies, with ten broadcasts, cost about 240 cycles
        (530 ns), which exceeds the residence target of 381.1 ns.
      - high
-     - Open, and named in the known-issues list. Express copies must stay
-       ahead of preemptable reserved copies while the reserved FIFO still
-       has room to spare, and R5-5 must stay fixed.
-     - No test yet. On the unit bench the class-4 copy reached its queue
-       head after 71 cycles with the six class-0 copies and after 11
-       without them. With express copies ahead of preemptable reserved
-       copies it took 21 cycles.
+     - Express copies go ahead of preemptable reserved copies while the
+       reserved FIFO holds fewer than ``(2 x NUM_PORTS + 1) / 2`` frames
+       (R5-5). Above that level the wait remains, and the known-issues list
+       states it.
+     - ``unit-qm`` case ``burst ahead``. On the unit bench the class-4 copy
+       reached its queue head after 71 cycles with the six class-0 copies
+       before the fix, 21 after, and 11 without them.
    * - R5-9
      - A resumed fragment now waits for four words in hand or its last word
        (Port MAC, section 3.5.3). Egress Scheduler section 6.2.1 still
