@@ -813,9 +813,10 @@ no part in them. The findings are listed in the following table.
        reserved FIFO holds fewer than ``(2 x NUM_PORTS + 1) / 2`` frames
        (R5-5). Above that level the wait remains, and the known-issues list
        states it.
-     - ``unit-qm`` case ``burst ahead``. On the unit bench the class-4 copy
-       reached its queue head after 71 cycles with the six class-0 copies
-       before the fix, 21 after, and 11 without them.
+     - ``unit-qm`` case ``burst ahead``, with six class-0 broadcasts ahead
+       under PRIORITY_MASK 0xC1. A separate run of the unit bench with the
+       case above had the class-4 copy at its queue head after 71 cycles
+       before the fix, 21 after, and 11 without the class-0 copies.
    * - R5-9
      - A resumed fragment now waits for four words in hand or its last word
        (Port MAC, section 3.5.3). Egress Scheduler section 6.2.1 still
