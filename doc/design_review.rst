@@ -689,3 +689,151 @@ findings are listed in the following table.
        port FIFOs hold 16, so no frame was ever marked at the pins.
        ``PORT_TX_FIFO_DEPTH`` and ``CPU_TX_FIFO_DEPTH`` now give both depths.
      - ``top-large.flood_preempt`` and ``flood_preempt_off`` (seeds 1 to 3).
+
+1.8 Review of the per-port expansion, the start order and the start threshold
+-----------------------------------------------------------------------------
+
+The per-port copy expansion of the queue manager, the order of frame starts
+in the reader and the start threshold of the port MAC were reviewed from
+their documents and RTL, while they were being made, by a reviewer who had
+no part in them. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R5-1
+     - Twelve ports. On ten of them the guard hold suspends a preemptable
+       frame before a window that opens only class 5, and an eleventh port
+       is idle with a class-5 frame. The idle port's start waits until the
+       suspended frames resume after the window, which exceeds the bound of
+       Egress Scheduler section 6.2.2. While a start waits, a busy port
+       sends express frames only within its budget of 512 bytes. The first
+       1,518-byte class-5 frame of each held port spends that budget, so
+       the second also starts after its gate has closed. A port whose
+       ``TX_ENABLE`` is clear keeps a started frame, and so its port busy,
+       in the same way.
+     - high
+     - Open, and named in the known-issues list. Either the bound counts a
+       port that a hold keeps busy, or a suspended frame stops holding the
+       start closed. The express starts of a busy port must not wait for
+       the length of a hold.
+     - No test yet.
+   * - R5-2
+     - Twelve ports. Ten ports are busy with 9,216-byte preemptable frames,
+       and an idle port waits for a start. One busy port sends a 1,518-byte
+       express frame during the wait, which spends its express budget. A
+       64-byte express frame arrives there after that frame has left. It
+       waits until its port has read the rest of its preemptable frame or
+       the idle port starts, several microseconds. Its residence therefore
+       exceeds 381.1 ns although its line holds only a preemptable frame.
+     - high
+     - Open, and named in the known-issues list. Express starts on a busy
+       port must not wait for the start order, and the bound of the wait
+       must count the line time that they add.
+     - No test yet.
+   * - R5-3
+     - The bound of the wait counts the express frames charged during the
+       wait and the rest of one preemptable frame. It leaves out frames
+       that were read in full before the wait began and still wait ahead
+       on the line, in the transmit FIFOs and the MAC merge queue. Take
+       frames of up to 1,518 bytes, with 13 words of an express frame and
+       24 words of a preemptable frame still queued. Four 64-byte express
+       frames and one 1,518-byte express frame are sent in the wait. The
+       port stays busy for about 3.5 us against the bound then stated,
+       2,687.6 ns.
+     - medium
+     - The bound of Egress Scheduler section 6.2.2 counts up to 41 such
+       words, 1,360 bytes, and the reset values of LATENCY_SPREAD and the
+       value allowed for frames of 1,518 bytes follow it (see R5-7).
+     - None. The figures are derived.
+   * - R5-4
+     - ``FRAME_PORT_LIMIT`` accepts 1 to 10 in every build. Set to 1 in
+       the eight-port build, it makes a frame picked at a gate opening wait
+       for another port's frame, about 2.3 us for 1,518 bytes. The reset
+       LATENCY_SPREAD of 209 ns assumes no such wait, so a frame picked in
+       a short window can cross the close.
+     - medium
+     - Egress Scheduler section 6.2.2 counts the wait in every build, and
+       section 6.2.3 gives the start terms that software adds to
+       LATENCY_SPREAD when it lowers ``FRAME_PORT_LIMIT``.
+     - None.
+   * - R5-5
+     - PRIORITY_MASK 0xC0 and PMAC_MASK 0x4F on every port, so class 6 is
+       reserved and preemptable. A 64-byte class-5 express broadcast
+       arrives every 4 cycles. With a port's express copies taken ahead of
+       its preemptable reserved copies, the class-6 entry at the head of
+       the reserved FIFO waits while the flood lasts. The FIFO fills behind
+       it, and admission refuses reserved copies of every class to every
+       port.
+     - high
+     - A port takes its reserved copies of preemptable classes ahead of
+       its express copies while the reserved FIFO holds ``(2 x NUM_PORTS +
+       1) / 2`` frames or more (Arnhem-TSN Queue Manager, section 2.3).
+     - ``unit-qm`` case ``reserved under flood``. On the unit bench, 282 of
+       300 reserved copies were refused before the fix, and none after,
+       with at most 9 of 21 entries held.
+   * - R5-6
+     - An express copy can now reach its queue head up to ``2 x NUM_DEST +
+       4`` cycles later than before, one round of all ports. With that
+       added, the derived latency terms exceed the residence target of
+       381.1 ns by 16.3 ns at eight ports and by 87.4 ns at twelve.
+     - medium
+     - None in the queue manager alone, because the other terms belong to
+       the scheduler and the reader. The known-issues list gives these
+       figures.
+     - None. The figures are derived (Queue Manager, section 2.3, and
+       Egress Scheduler, section 6.2.3).
+   * - R5-7
+     - The 41 words of R5-3 are counted with the FCS, preamble and gap of
+       two frames. They can belong to many short frames, 7 of 64 bytes in
+       the express FIFO and 11 in the preemptable FIFO and queue, which take
+       1,584 bytes and the first word of the next frame on the line, 256
+       bytes (205 ns) more than the 1,360 counted.
+     - low
+     - Open. The term must count 24 bytes for every two queued words, or
+       bound the complete frames that the FIFOs hold.
+     - None. The figures are derived.
+   * - R5-8
+     - PMAC_MASK 0x01 on every port and PRIORITY_MASK 0xC1, so class 0
+       carries reserved streams and is preemptable. Each of six ports sends
+       a class-1 express broadcast to every port but E and a class-0
+       unicast to E, and then a class-4 unicast to E follows. E takes
+       the six class-0 copies first, one round of all ports each, although
+       on the line the express frame would pass them. In the twelve-port
+       build ten such copies, with ten broadcasts, cost about 240 cycles
+       (530 ns), which exceeds the residence target of 381.1 ns.
+     - high
+     - Express copies go ahead of preemptable reserved copies while the
+       reserved FIFO holds fewer than ``(2 x NUM_PORTS + 1) / 2`` frames
+       (R5-5). Above that level the wait remains, and the known-issues list
+       states it.
+     - ``unit-qm`` case ``burst ahead``, with six class-0 broadcasts ahead
+       under PRIORITY_MASK 0xC1. A separate run of the unit bench with the
+       case above had the class-4 copy at its queue head after 71 cycles
+       before the fix, 21 after, and 11 without the class-0 copies.
+   * - R5-9
+     - A resumed fragment now waits for four words in hand or its last word
+       (Port MAC, section 3.5.3). Egress Scheduler section 6.2.1 still
+       bounds the release of ``sch_mac_hold`` to a resume at 25.6 ns,
+       because the queue of a suspended frame is full, and the latency
+       probe checks every release against that bound. A hold that cuts a
+       frame with three words in hand and is released at once leaves the
+       resume waiting for the reader.
+     - low
+     - Open. Section 6.2.1 must bound a resume with the four-word
+       condition, and the probe must check a release only with four words
+       in hand.
+     - ``unit-mac_tx`` case ``resume_starved`` holds such a resume for 200
+       core cycles. No top-level run yet.
+
+The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
+3.5.3) gave no finding in the MAC itself. The cases worked were
+``TX_THRESHOLD`` 0 to 3, frames of two, three, and four or more words, and a
+resumed fragment. R5-9 is the one place where they conflict with the
+scheduler's document.
