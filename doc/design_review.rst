@@ -719,10 +719,11 @@ no part in them. The findings are listed in the following table.
        ``TX_ENABLE`` is clear keeps a started frame, and so its port busy,
        in the same way.
      - high
-     - Open, and named in the known-issues list. Either the bound counts a
-       port that a hold keeps busy, or a suspended frame stops holding the
-       start closed. The express starts of a busy port must not wait for
-       the length of a hold.
+     - The scheduler's hold goes to the reader (``sch_bm_hold``), and a
+       held port starts express frames without the budget (Buffer Manager,
+       section 5.2), so its express frames keep their window. The idle
+       port's start still waits for the hold, or for ``TX_ENABLE``, and the
+       known-issues list names that wait.
      - No test yet.
    * - R5-2
      - Twelve ports. Ten ports are busy with 9,216-byte preemptable frames,
@@ -826,9 +827,10 @@ no part in them. The findings are listed in the following table.
        frame with three words in hand and is released at once leaves the
        resume waiting for the reader.
      - low
-     - Open. Section 6.2.1 must bound a resume with the four-word
-       condition, and the probe must check a release only with four words
-       in hand.
+     - Section 6.2.1 bounds a resume by the release path only once four
+       words are in hand, and says that a resume after a short hold also
+       waits for the reader. The probe still judges every release by the
+       release path, which the known-issues list names.
      - ``unit-mac_tx`` case ``resume_starved`` holds such a resume for 200
        core cycles. No top-level run yet.
 
