@@ -414,14 +414,17 @@ listed in the following table.
        picked near a close could overrun it.
      - high
      - The spread is derived for every port count from 4 to 12 and its reset
-       value follows ``NUM_PORTS`` (7,430 ns at twelve ports, Egress
-       Scheduler, section 6.2.3). The latency probe's bound includes the
-       frame start limit from eleven ports on.
+       value follows ``NUM_PORTS`` (16,347 ns at twelve ports, Egress
+       Scheduler, section 6.2.3, with the start order of Buffer Manager
+       section 5.2). The latency probe's bound includes a frame start limit
+       from eleven ports on.
      - ``unit-sched`` case ``registers`` (reset value of the default
        build). ``make top-large.gate_close_load``: a class closing under
-       load on twelve ports, with the spread lowered to 1,286 ns for frames
-       of up to 1,518 bytes as section 6.2.3 allows. The reset values of
-       the other builds are derived and not run.
+       load on twelve ports, with the spread at 1,286 ns, below the 4,044 ns
+       that section 6.2.3 allows for frames of up to 1,518 bytes.
+       ``make top-large.gate_start_limit`` runs twelve express starts
+       behind preemptable frames at 4,044 ns. The reset values of the other
+       builds are derived and not run.
    * - SCH-2
      - A ``HOLD_ADVANCE`` above about 550 ns was accepted, but the entry
        reach of the gate engine cannot honour it, so the list hold rose
@@ -665,9 +668,12 @@ findings are listed in the following table.
        more, until four words of it are issued (Arnhem-TSN Buffer Manager,
        section 5). Section 6.2.2 counts the fill share, and the reset values
        of LATENCY_SPREAD include it.
-     - ``top-default.gate_start_burst`` fails with this reader and with the
-       one before it (listed in the known-issues list).
-       ``top-default.gate_hold`` with ``+sch_latency`` passes.
+     - ``top-default.gate_start_burst`` failed with this reader and with
+       the one before it, because the MAC merge queue kept the preemptable
+       FIFOs nearly empty and the lines at the urgent rank. It passes since
+       a preemptable line is urgent only while its FIFO and queue hold
+       under five words (``mac_bm_pmac_reserve``, Buffer Manager, section
+       5). ``top-default.gate_hold`` with ``+sch_latency`` passes.
    * - R4-5
      - The MAC merge queue takes up to 9 words from the preemptable FIFO
        before its frame starts, so a preemptable frame waiting behind an

@@ -630,13 +630,15 @@ gate_start_burst    Every port preempts classes 0 to 3 with verification        
                     frame starts at every port's pins shortly before the
                     opening. Every express frame starts in its own window, no
                     later than MIN_LATENCY + LATENCY_SPREAD - OPEN_LEAD + 8 ns
-                    (236 ns) after the opening, every span keeps its gate and
+                    (250 ns) after the opening, or 118.4 ns later when it
+                    follows a preemptable fragment directly (the first cut of
+                    section 6.1), every span keeps its gate and
                     the guard band, a preemptable fragment is on the line at
                     every opening, every preemptable frame is cut once and no
                     frame is lost. The worst start is printed.
 gate_start_limit    Twelve ports (large build). Every port preempts classes 0 to Twelve express channels starting at the frame
                     3 with verification answered by the partner, and             start limit while preemptable frames drain on
-                    LATENCY_SPREAD is lowered to 1,286 ns, the value for frames  every line (Egress Scheduler, sections 6.2.2
+                    LATENCY_SPREAD is lowered to 4,044 ns, the value for frames  every line (Egress Scheduler, sections 6.2.2
                     of up to 1,518 bytes (Egress Scheduler section 6.2.3). Every and 6.2.3). Two openings.
                     port runs the same list from the same base time. Classes 0
                     to 3 are open throughout, and class 5 only in entry 1 of W
@@ -649,7 +651,7 @@ gate_start_limit    Twelve ports (large build). Every port preempts classes 0 to
                     into the cycle and five 1,518-byte frames of classes 0 to 3
                     from 3.5 us before the opening. Every express frame starts
                     in its own window, no later than MIN_LATENCY plus
-                    LATENCY_SPREAD plus 3 ns (1,345 ns, sections 5.7 and 6.2)
+                    LATENCY_SPREAD plus 3 ns (4,103 ns, sections 5.7 and 6.2)
                     after the opening, or 118.4 ns later when it follows a
                     preemptable fragment directly (the first cut of section
                     6.1). Every span keeps its gate and the close, and every
