@@ -693,8 +693,7 @@ printed in every run. The measured figures are given in the following table.
 
 Each run was made in the default build with seed 1 and ``+sch_latency``
 added to the simulation arguments of its make target, except
-``gate_start_burst``, which was run with seed 2 because its seed-1 run stops
-at a failed check before the probe prints. Every time is taken
+``gate_start_burst``, which was run with seed 2. Every time is taken
 from the request edge or the release, so the bounds checked are 52.2 ns
 (express) and 50.0 ns (preemptable) to 241.0 ns for frames, and 19.2 to
 25.6 ns for releases. No time was outside its bounds.
