@@ -56,3 +56,43 @@ bind arn_switch arn_sch_latency_probe #(
   .xgmii_txd              (xgmii_txd),
   .xgmii_txc              (xgmii_txc)
 );
+
+// line service around an underrun, printed with +line_trace
+bind arn_bm_reader arn_bm_line_probe u_bm_line_probe (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .read_hot         (read_hot),
+  .eligible         (eligible),
+  .started_q        (started_q),
+  .job_valid        (job_valid),
+  .at_pins_q        (at_pins_q),
+  .line_at          (line_at),
+  .rank             (rank),
+  .held             (held),
+  .port_busy        (port_busy),
+  .mac_bm_pmac_busy (mac_bm_pmac_busy),
+  .start_open_q     (start_open_q),
+  .fill_urgent      (fill_urgent),
+  .pick_cpu         (pick_cpu),
+  .edit_bm_tx_write (edit_bm_tx_write)
+);
+
+bind arn_mac_tx arn_mm_line_probe #(
+  .CW (CW)
+) u_mm_line_probe (
+  .xgmii_clk     (xgmii_clk),
+  .fifo_rd_valid (fifo_rd_valid),
+  .fifo_rd_level (fifo_rd_level),
+  .queue_count   (queue_count),
+  .eligible      (eligible),
+  .express_go    (express_go),
+  .start_go      (start_go),
+  .resume_go     (resume_go),
+  .cut           (cut),
+  .underrun      (underrun),
+  .kind          (kind),
+  .source_q      (source_q),
+  .state_q       (state_q),
+  .pm_open_q     (pm_open_q),
+  .hold_tx_hold  (hold_tx_hold)
+);

@@ -1,6 +1,8 @@
 dv/probes/arn_probe_pkg.sv
 dv/probes/arn_mm_latency_probe.sv
 dv/probes/arn_sch_latency_probe.sv
+dv/probes/arn_bm_line_probe.sv
+dv/probes/arn_mm_line_probe.sv
 dv/tb/arn_tb_probe_bind.sv
 dv/tb/arn_tb_if.sv
 dv/model/arn_ref_frame_pkg.sv
