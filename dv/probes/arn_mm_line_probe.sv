@@ -19,14 +19,19 @@ module arn_mm_line_probe #(
   input logic [1:0]          source_q,
   input logic                state_q,
   input logic                pm_open_q,
-  input logic                hold_tx_hold
+  input logic                hold_tx_hold,
+  input logic                queue_last_present,
+  input logic                current_last
 );
 
-  // Silent unless +line_trace is given. Between +line_trace_from and
-  // +line_trace_to (ns) every XGMII cycle of the port named by
-  // +line_trace_port is printed.
+  // Silent unless +line_trace or +line_margin is given. Between
+  // +line_trace_from and +line_trace_to (ns) every XGMII cycle of the port
+  // named by +line_trace_port is printed. +line_margin prints at the end,
+  // for every port, the fewest words in hand while a preemptable frame is on
+  // the line.
 
   bit    trace;
+  bit    margin;
   real   from_ns;
   real   to_ns;
   int    port;
@@ -34,6 +39,7 @@ module arn_mm_line_probe #(
 
   initial begin
     trace   = $test$plusargs("line_trace");
+    margin  = $test$plusargs("line_margin");
     from_ns = 0.0;
     to_ns   = 1.0e12;
     port    = -1;
@@ -50,6 +56,30 @@ module arn_mm_line_probe #(
     end
     return -1;
   endfunction
+
+  // Fewest words in the preemptable FIFO and merge queue while the frame's
+  // last word is not among them
+  int  least_pmac = 1 << 30;
+  real least_pmac_ns;
+  int  pmac_slices;
+
+  always @(posedge xgmii_clk) begin
+    if (margin && state_q && (kind == 2'd2) && (source_q == 2'd1) && !queue_last_present
+        && !current_last) begin
+      pmac_slices++;
+      if (int'(fifo_rd_level[1]) + int'(queue_count) < least_pmac) begin
+        least_pmac    = int'(fifo_rd_level[1]) + int'(queue_count);
+        least_pmac_ns = $realtime / 1ns;
+      end
+    end
+  end
+
+  final begin
+    if (margin) begin
+      $display("line_margin %s preemptable %0d slices, fewest words %0d at %0.3f ns",
+               name, pmac_slices, (pmac_slices == 0) ? -1 : least_pmac, least_pmac_ns);
+    end
+  end
 
   always @(posedge xgmii_clk) begin
     real now;

@@ -80,19 +80,21 @@ bind arn_bm_reader arn_bm_line_probe u_bm_line_probe (
 bind arn_mac_tx arn_mm_line_probe #(
   .CW (CW)
 ) u_mm_line_probe (
-  .xgmii_clk     (xgmii_clk),
-  .fifo_rd_valid (fifo_rd_valid),
-  .fifo_rd_level (fifo_rd_level),
-  .queue_count   (queue_count),
-  .eligible      (eligible),
-  .express_go    (express_go),
-  .start_go      (start_go),
-  .resume_go     (resume_go),
-  .cut           (cut),
-  .underrun      (underrun),
-  .kind          (kind),
-  .source_q      (source_q),
-  .state_q       (state_q),
-  .pm_open_q     (pm_open_q),
-  .hold_tx_hold  (hold_tx_hold)
+  .xgmii_clk          (xgmii_clk),
+  .fifo_rd_valid      (fifo_rd_valid),
+  .fifo_rd_level      (fifo_rd_level),
+  .queue_count        (queue_count),
+  .eligible           (eligible),
+  .express_go         (express_go),
+  .start_go           (start_go),
+  .resume_go          (resume_go),
+  .cut                (cut),
+  .underrun           (underrun),
+  .kind               (kind),
+  .source_q           (source_q),
+  .state_q            (state_q),
+  .pm_open_q          (pm_open_q),
+  .hold_tx_hold       (hold_tx_hold),
+  .queue_last_present (queue_last_present),
+  .current_last       (current_last)
 );
