@@ -26,9 +26,9 @@ module arn_mm_line_probe #(
 
   // Silent unless +line_trace or +line_margin is given. Between
   // +line_trace_from and +line_trace_to (ns) every XGMII cycle of the port
-  // named by +line_trace_port is printed. +line_margin prints at the end,
-  // for every port, the fewest words in hand while a preemptable frame is on
-  // the line.
+  // named by +line_trace_port is printed. +line_margin prints, for every
+  // port, each new low of the words in hand while a preemptable frame is on
+  // the line, and the lowest at the end of a run that is not stopped.
 
   bit    trace;
   bit    margin;
@@ -70,6 +70,8 @@ module arn_mm_line_probe #(
       if (int'(fifo_rd_level[1]) + int'(queue_count) < least_pmac) begin
         least_pmac    = int'(fifo_rd_level[1]) + int'(queue_count);
         least_pmac_ns = $realtime / 1ns;
+        $display("line_margin %s fewest words now %0d at %0.3f ns", name, least_pmac,
+                 least_pmac_ns);
       end
     end
   end
