@@ -1,5 +1,5 @@
 // =============================================================================
-// arn_mm_line_probe.sv : transmit sequencer and merge queue in a time window
+// arn_mm_line_probe.sv : transmit sequencer and merge queue in a window
 // =============================================================================
 
 module arn_mm_line_probe #(
