@@ -192,8 +192,10 @@ a preemptable channel it takes that state from the port's progress report to
 the scheduler (``mac_bm_pmac_busy``), because the MAC merge queue takes words
 from the FIFO before the frame starts. For the same reason the port reports
 whether its preemptable FIFO and queue hold five words or more together
-(``mac_bm_pmac_reserve``), and a preemptable line that does is never urgent.
-The scheduler's hold to the MAC also goes to the reader (``sch_bm_hold``),
+(``mac_bm_pmac_reserve``, high also while no preemptable frame is open), and
+a preemptable line that does is never urgent, while one that does not is
+taken to be at the pins before the progress report shows it. The
+scheduler's hold to the MAC also goes to the reader (``sch_bm_hold``),
 because a held preemptable frame keeps its port busy without draining and
 the reader's start order must not hold back that port's express frames.
 The editor is a fixed-latency pipeline and writes each output word into the channel's FIFO

@@ -484,20 +484,26 @@ is taken to be at the pins only after one of its words has left the FIFO.
 The mark is cleared by the first read of the channel's next frame. The FIFO
 of a preemptable channel drains into the MAC merge queue ahead of the line,
 also while its frame waits behind an express frame or a hold, so that
-channel's frame is at the pins only while the port's progress report
-``mac_sch_pmac_busy`` (Arnhem-TSN Port MAC, section 3.5.6) is also high,
-which it is from the frame's first byte at the pins to its last and while the
-frame is preempted. The report lags the pins by up to 64 ns, which the words
-in the MAC merge queue cover. The buffer manager takes the report of every
-port on ``mac_bm_pmac_busy``.
+channel's frame is at the pins only while the port also shows it. It does so
+with its progress report ``mac_sch_pmac_busy`` (Arnhem-TSN Port MAC, section
+3.5.6), which is high from the frame's first byte at the pins to its last and
+while the frame is preempted, or with a low ``mac_bm_pmac_reserve`` (below).
+The buffer manager takes the report of every port on ``mac_bm_pmac_busy``.
 
 For the same reason the FIFO of a preemptable channel at the pins stays short
 while the MAC merge queue fills, so its words held do not show what its line
 has left. Such a channel is urgent only while ``mac_bm_pmac_reserve`` of its
-port is low, which is while its FIFO and the MAC merge queue hold fewer than
-five words together (Arnhem-TSN Port MAC, section 3.1). Otherwise a short
-channel is taken as short, so frame starts on every port go ahead of
-preemptable lines whose queues are still filling.
+port is low, which is while a preemptable frame is open in the MAC and its
+FIFO and the MAC merge queue hold fewer than five words together
+(Arnhem-TSN Port MAC, section 3.1). Otherwise a short channel is taken as
+short, so frame starts on every port go ahead of preemptable lines whose
+queues are still filling.
+
+The report lags the pins by up to 64 ns, which is most of the four words that
+a preemptable frame may start with. A low ``mac_bm_pmac_reserve`` lags the
+MAC by less than one word time, so it marks the frame at the pins while the
+report is still low, and the frame ranks as urgent from its first words on
+the line.
 
 Every port channel has one of four ranks, given in the following table from
 the highest. The threshold values are constants of the reader.

@@ -343,8 +343,9 @@ write made in the same cycle, and the buffer manager must never write into a
 full FIFO. The MAC merge queue takes the words of the preemptable FIFO ahead
 of the line (section 3.5.4), so that free count does not show the words left
 for the line. ``mac_bm_pmac_reserve`` is high while the preemptable FIFO, as
-its read side counts it, and the queue hold at least five words together. It
-is registered in the port domain and crosses into the core in two stages, so
+its read side counts it, and the queue hold at least five words together, and
+while no preemptable frame is open, from its start to its last byte or abort
+and while it is preempted. It is registered in the port domain and crosses into the core in two stages, so
 it lags by less than one word time. The buffer manager ranks the preemptable
 line by it (Arnhem-TSN Buffer Manager, section 5). The following conditions
 are assumed and are not checked by the MAC beyond its assertions.

@@ -360,6 +360,8 @@ module arn_bm_reader
   // the frame is preempted, and lags the pins by up to 64 ns. For the same
   // reason a short FIFO does not make a preemptable line urgent while the
   // port reports five words or more in its FIFO and merge queue together.
+  // That reserve is low only while a frame is open in the MAC, and it crosses
+  // in two stages, so a low reserve also marks the line ahead of the report.
   logic [NUM_PORT_CHANNELS-1:0] write_s1;
   logic [NUM_PORT_CHANNELS-1:0] write_s2;
   logic [NUM_PORT_CHANNELS-1:0] at_pins_q;
@@ -406,7 +408,8 @@ module arn_bm_reader
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_line
     assign line_at[2*p]        = at_pins_q[2*p];
-    assign line_at[2*p+1]      = at_pins_q[2*p+1] && mac_bm_pmac_busy[p];
+    assign line_at[2*p+1]      = at_pins_q[2*p+1]
+                              && (mac_bm_pmac_busy[p] || !mac_bm_pmac_reserve[p]);
     assign line_reserve[2*p]   = 1'b0;
     assign line_reserve[2*p+1] = mac_bm_pmac_reserve[p];
   end

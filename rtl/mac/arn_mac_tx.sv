@@ -248,13 +248,18 @@ module arn_mac_tx
   // FIFO level alone does not show what the line has left. The words of both
   // are compared with the buffer manager's urgent level of four words, plus
   // one word for the crossing to the core.
+  //
+  // The reserve is also high while no preemptable frame is open. The reader
+  // then takes a low reserve as a frame on the line, because the progress
+  // report lags the start by up to 64 ns, which is most of the four words a
+  // frame starts with.
   localparam int RESERVE_WORDS = 5;
 
   always_ff @(posedge xgmii_clk or negedge joint_rst_n[1]) begin
     if (!joint_rst_n[1]) begin
-      tx_core_pmac_reserve <= 1'b0;
+      tx_core_pmac_reserve <= 1'b1;
     end else begin
-      tx_core_pmac_reserve <= pm_level >= (CW + 1)'(RESERVE_WORDS);
+      tx_core_pmac_reserve <= (pm_level >= (CW + 1)'(RESERVE_WORDS)) || !pm_open_q;
     end
   end
 

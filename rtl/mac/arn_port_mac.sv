@@ -425,7 +425,7 @@ module arn_port_mac
   arn_sync #(
     .WIDTH       (1),
     .STAGES      (2),
-    .RESET_VALUE (1'b0)
+    .RESET_VALUE (1'b1)
   ) u_reserve_sync (
     .clk   (core_clk),
     .rst_n (core_rst_n),

@@ -155,7 +155,8 @@ module tb_bm;
     .bm_sch_job_done   (bm_sch_job_done),
     .tx_free           (tx_free),
     .mac_bm_pmac_busy  (pmac_busy),
-    .mac_bm_pmac_reserve ('0),
+    // no merge queue here, so the reserve is low while a frame is open
+    .mac_bm_pmac_reserve (~pmac_busy),
     .sch_bm_hold       ('0),
     .edit_bm_tx_write  (edit_bm_tx_write),
     .bm_edit_valid     (bm_edit_valid),
