@@ -110,6 +110,8 @@ bind arn_mac_tx arn_mm_start_probe #(
   .state_q       (state_q),
   .pm_open_q     (pm_open_q),
   .queue_count   (queue_count)
+);
+
 // line service around an underrun, printed with +line_trace
 bind arn_bm_reader arn_bm_line_probe u_bm_line_probe (
   .clk              (clk),

@@ -1956,8 +1956,10 @@ package arn_tb_tests_pkg;
     // Stages of the request latency
     localparam int     RECEIVE_CYCLES    = 12;
     // VID 1 leaves untagged, and the strip of a 64-byte frame removes bytes
-    // without removing a word, which costs the editor one more cycle
-    localparam int     CORE_CYCLES       = 39 + 1;
+    // without removing a word, which costs the editor one more cycle. A copy
+    // shows at its queue head 5 cycles after its delivery (Queue Manager,
+    // section 2.3).
+    localparam int     CORE_CYCLES       = 40 + 1;
     localparam int     COUNT_CYCLES      = 3;
     localparam longint CORE_HALF_FS      = 1_111_111;
     localparam longint EDGE_MARGIN_PS    = 400;
