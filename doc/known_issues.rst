@@ -55,21 +55,6 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``top-large-residence_express_others``
-     - Twelve ports, VLAN 77 without the egress port, PMAC_MASK 0x01 on
-       every port and PRIORITY_MASK 0xC0. Ten class 1 to 3 broadcasts to
-       the other ports complete in the 40 ns before a class-4 or class-5
-       unicast to the egress port, and the unicast waits in expansion
-       behind their 100 express copies although none of them goes to its
-       port. The worst residence over eight trials is 565.7 to 580.8 ns
-       against 381.1 ns (seeds 1 to 3). The eight-port build passes with
-       289.7 to 297.6 ns behind 36 copies.
-   * - ``top-large-residence_reserved_others``
-     - As ``top-large-residence_express_others`` with class 6 or 7
-       broadcasts and the unicast's class set in PRIORITY_MASK (0xD0 or
-       0xE0), as Arnhem-TSN Queue Manager, section 2.3 asks. The unicast
-       then waits behind 100 reserved copies, with the same residences seed
-       for seed, so the rule for software does not keep the target.
 
 2 Features not yet built
 ========================
@@ -478,7 +463,7 @@ not fixed.
 * Forwarding and policing add 7 core cycles to every frame.
 * In the twelve-port build, eleven ports receiving frames of 1,500 to
   9,000 bytes at line rate lose some of them at a full receive FIFO
-  (``RX_OVERFLOW``), 8 frames on seven ports with seed 1 of about 300
+  (``RX_OVERFLOW``), 11 frames on six ports with seed 1 of about 300
   (``make top-large.residence_loaded``). With the reader before the ranked
   one, the losses of seed 1 came in three bursts, each taking frames of two
   to five ports that started within 0.5 us of each other, which points to
@@ -628,13 +613,9 @@ not fixed.
   at twelve ports). The rule for software keeps to PRIORITY_MASK the classes
   of reserved streams, which their meters bound (Arnhem-TSN Queue Manager,
   section 2.3).
-* In builds of eleven and twelve ports, a port whose preemptable frame has
-  been read in full is not busy, so its express frame waits for the frame
-  start limit like any start on an idle port, up to 7,168 ns behind ten
-  ports reading frames of 9,216 bytes. This is derived and not run.
 * The latency terms of the selection-to-pins path (Egress Scheduler, section
-  6.2.3) alone leave 32.6 ns of the residence target at eight ports and
-  exceed it by 20.7 ns at twelve ports for a copy at its queue head four
+  6.2.3) alone leave 30.4 ns of the residence target at eight ports and
+  exceed it by 22.9 ns at twelve ports for a copy at its queue head five
   cycles after delivery. For a copy behind one round of all ports, at its
   head by cycle ``n + 8 + 2 x NUM_DEST`` (Arnhem-TSN Queue Manager, section
   2.3), they exceed it by 16.3 ns at eight ports and by 87.4 ns at twelve.

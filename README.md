@@ -69,6 +69,9 @@ build unless stated.
 | Residence of an express frame of class 4 to 7 on twelve ports, behind a 9,216-byte preemptable frame and 132 broadcast copies of classes 0 to 3, worst of 8 trials (`make top-large.residence_burst`) | 226.4 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of a class-7 frame on twelve ports with PMAC_MASK 0x01 everywhere, behind 121 express copies of class-1 broadcasts (`make top-large.residence_reserved_burst`), and of a class-4 frame behind the same (`make top-large.residence_express_burst`) | 270.0 ns (class 7, reserved); 270.0 ns (class 4, express) | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of an express frame behind a 9,216-byte preemptable frame with every other port transmitting, worst of 8 trials per class (`make top-default.residence_loaded`, `make top-large.residence_loaded`) | 186.6 ns at eight ports, 197.6 ns at twelve | 120 core cycles + 143 byte times (381.1 ns) |
+| Residence of a class-4 or class-5 express frame on twelve ports behind ten broadcasts to every other port, 100 copies in the express FIFO (`make top-large.residence_express_others`) or in the reserved FIFO (`make top-large.residence_reserved_others`), worst of 8 trials | 234.9 ns (class 4) and 236.9 ns (class 5) in both | 120 core cycles + 143 byte times (381.1 ns) |
+| Express frames starting on every port at once behind preemptable frames, eight ports (`make top-default.gate_start_burst`) and twelve ports at the frame start limit with LATENCY_SPREAD 4,044 ns (`make top-large.gate_start_limit`) | first byte 116.9 to 252.6 ns after the opening at eight ports (bound 368.4 ns behind a fragment), 139.5 to 1,425.5 ns at twelve (bound 4,221.4 ns); no byte after a close less the guard band | every picked frame within MIN_LATENCY + LATENCY_SPREAD, no byte across a closed gate |
+| Flood of every port with TX_THRESHOLD 0 to 3 on eight ports and 2 to 3 on twelve (`make top-default.flood_threshold_low`, `make top-large.flood_threshold_low`) | no transmit underrun, 775 of 775 and 1,071 of 1,074 copies delivered, the rest lost whole at a full receive FIFO and counted | no frame in progress starved |
 | Twelve ports flooding 18 frames each of 64 to 1,504 bytes, 40% broadcast, random PMAC_MASK, with and without preemption (`make top-large.flood_preempt`, `make top-large.flood_preempt_off`) | no transmit underrun, every copy admitted is delivered (1,039 of 1,041 and 1,137 of 1,151 copies, the rest lost whole at a full receive FIFO and counted) | no frame in progress starved |
 | Gate transition against its scheduled PTP time, at the scheduler's gate state (`make unit-sched`) | worst 2.111 ns over 1,099 transitions | one core cycle (2.222 ns) |
 | Gate transition at the top level, at the gate-state register read with the time base fraction, 376 transitions across a swap and two time steps (`make top-default.gate_timing`), and with entries of 1 to 5 core cycles (`make top-default.gate_short_entries`) | worst 2.111 ns | one core cycle (2.222 ns) |
