@@ -263,7 +263,7 @@ TOP_TEST_PACKAGES += arn_tb_start_tests_pkg
 TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
 
 top-build-%:
-	@if $(call model_fresh,top-build-$*,build/top/$*/arn_tb,rtl dv/tb dv/model dv/scripts include); then \
+	@if $(call model_fresh,top-build-$*,build/top/$*/arn_tb,rtl dv/tb dv/model dv/probes dv/scripts include); then \
 	  echo "top-build-$* is up to date"; \
 	else \
 	  mkdir -p build/top/$*/regs; \
