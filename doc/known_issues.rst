@@ -565,6 +565,13 @@ not fixed.
   not kept from their window, but a port whose ``TX_ENABLE`` is clear has
   no such exception. No test holds ten ports' preemptable frames while
   another port waits.
+* The frame start bound of Arnhem-TSN Egress Scheduler, section 6.2.2,
+  counts the 41 words of frames read in full before a wait as 1,360 bytes on
+  the line, the overhead of two frames included. The same words can hold 18
+  frames of 64 bytes and the first word of a nineteenth, 1,616 bytes with
+  their FCS, preamble and gap, so with short frames queued ahead the wait
+  can exceed the bound, and the LATENCY_SPREAD derived from it, by up to
+  205 ns. This is derived and not run.
 * An express frame to a port whose preemptable frame is read in full but
   still on its line is a start on an idle port, so while a start waits it
   waits in the start order behind the older waiting ports and can miss the
