@@ -803,8 +803,9 @@ no part in them. The findings are listed in the following table.
        1,584 bytes and the first word of the next frame on the line, 256
        bytes (205 ns) more than the 1,360 counted.
      - low
-     - Open. The term must count 24 bytes for every two queued words, or
-       bound the complete frames that the FIFOs hold.
+     - Open, and named in the known-issues list. The term must count 24
+       bytes for every two queued words, or bound the complete frames that
+       the FIFOs hold.
      - None. The figures are derived.
    * - R5-8
      - PMAC_MASK 0x01 on every port and PRIORITY_MASK 0xC1, so class 0
