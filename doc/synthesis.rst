@@ -159,17 +159,19 @@ units at a time. The last column gives the mapping script (section 4). A
 unit marked ``not finished`` was still being synthesized when the figures
 were taken, and one marked ``not started`` was waiting for its turn (section
 6). The buffer manager and queue manager rows were taken again on the RTL
-with three frame FIFOs and the ranked reader. Every unit meets both clocks.
+with the queue manager's expansion by port and the reader's start order.
+The queue manager now has 90,112 cells before mapping, above the limit of
+the speed script (section 4). Every unit meets both clocks.
 
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
 Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
-``arn_buffer_manager``   205,432   26,480 18,398   16 45       119       -         -          single
+``arn_buffer_manager``   209,553   26,852 18,599   16 35       153       -         -          single
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
 ``arn_port_mac``          70,096    9,337  9,985    4 735      468       2049      1512       speed
-``arn_queue_manager``    100,018   13,487 17,185    4 1190     255       -         -          speed
+``arn_queue_manager``     99,769   14,018 17,565    4 907      220       -         -          single
 ``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
 ``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
 ``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
@@ -241,7 +243,7 @@ Unit                       Cells Area um2  Flops RAMs Core reg Core port  XGMII 
 ``arn_psfp``             100,531   13,871 15,286    8 85       399        -         -          single
 ``arn_forward``          116,445   16,813 19,571   12 361      -251 (362) -         -          single
 ``arn_port_mac``               -        -      -    - -        -          -         -          not finished
-``arn_queue_manager``     93,844   14,130 19,462    4 928      180        -         -          single
+``arn_queue_manager``    153,749   21,413 26,042    4 755      204        -         -          single
 ``arn_mgmt``              73,010    9,872 11,286   21 954      307        -         -          speed
 ``arn_egress_editor``     55,421    7,582  8,547    0 733      982        -         -          speed
 ``arn_frer``              13,940    1,790  1,658    3 712      92         -         -          speed
