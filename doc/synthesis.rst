@@ -257,7 +257,11 @@ arn_buffer_manager``) finished in about 10 minutes with 318,823 cells and
 misses the core clock by 95 ps on 420 register endpoints and by 82 ps on 3
 port endpoints, all in admission's per-queue counter update
 (``ref_adm_uncharge`` and ``class_hot_s1`` to ``count_q``, and the input
-``qm_bm_job`` to ``desc_shared_used_q``). The reader keeps 122 ps or more. The egress
+``qm_bm_job`` to ``desc_shared_used_q``). The reader keeps 122 ps or more.
+The same run on the reader with the start order and the preemptable line
+reserve gives 321,842 cells (41,171 um2) and misses the core clock by 95 ps
+on 351 register endpoints, again in admission (``class_hot_s1`` to
+``count_q``), and meets the port budget by 14 ps. The egress
 scheduler differs from the default build only in the reset values of five
 flops.
 
