@@ -18,9 +18,7 @@ package arn_bm_pkg;
   localparam int RELEASE_B_DEPTH   = 8;                        // reader releases
   localparam int JOB_FIFO_DEPTH    = 2;
   localparam int CPU_SHARE         = 32;                       // reader cycles per CPU read
-  localparam int FILL_SHARE        = 32;                       // reader cycles per filling read
   localparam int LINE_URGENT_WORDS = 4;                        // below this a frame at the pins leads
-  localparam int START_WORDS       = 4;                        // TX_THRESHOLD at reset
   localparam int LINE_LOW_WORDS    = 8;                        // words held by a short channel
   localparam int ALLOC_MARGIN      = 2;                        // cells kept out of the shared pool
   localparam int COPY_W            = $clog2(NUM_DEST + 1);

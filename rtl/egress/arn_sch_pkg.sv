@@ -49,8 +49,6 @@ package arn_sch_pkg;
   // left in its FIFOs, the express frames that cut into its preemptable frame
   // and the rest of that frame.
   localparam int     PORT_LIMIT_RESET  = 10;                   // FRAME_PORT_LIMIT of the reader
-  localparam int     START_WORDS       = 4;                    // TX_THRESHOLD of the MAC
-  localparam int     FILL_SHARE        = 32;                   // reader cycles per fill pick
   localparam int     PICK_CYCLES       = 2;                    // open time to the request edge
   localparam longint PICK_GREATEST_PS  = 65_300;               // request edge to the pins
   localparam longint LINE_MODEL_PS     = 5_600;

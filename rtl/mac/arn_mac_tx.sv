@@ -202,7 +202,6 @@ module arn_mac_tx
   // the reader ranks its next words as a start and cannot bring them within
   // the few cycles that a line fed from one to three words allows.
   localparam int THRESHOLD_MAX = FIFO_DEPTH - 4;
-  localparam int START_WORDS   = 4;
   logic [CW-1:0] threshold;
 
   always_comb begin

@@ -355,6 +355,13 @@ package arn_pkg;
   localparam int PORT_TX_FIFO_DEPTH = 16;                   // words, each port channel
   localparam int CPU_TX_FIFO_DEPTH  = 32;                   // words, CPU channel
 
+  // The MAC starts or resumes a frame with START_WORDS words in hand unless
+  // it holds the whole frame, and the reader serves a start until it has
+  // issued that many. The reader gives channels that only fill one read in
+  // FILL_SHARE cycles. The scheduler's latency terms count both.
+  localparam int START_WORDS        = 4;
+  localparam int FILL_SHARE         = 32;
+
   // ---------------------------------------------------------------------------
   // Register bus from management to every unit
   // ---------------------------------------------------------------------------
