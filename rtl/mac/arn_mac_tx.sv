@@ -32,6 +32,7 @@ module arn_mac_tx
   input  logic                           verify_tx_verify_pending,
   input  logic                           verify_tx_respond_pending,
   input  logic                           hold_tx_hold,
+  input  logic                           stop_tx_stop,
   output logic                           tx_verify_verify_taken,
   output logic                           tx_verify_verify_sent,
   output logic                           tx_verify_respond_taken,
@@ -48,7 +49,8 @@ module arn_mac_tx
   output logic [1:0]                     tx_core_stamp_toggle,
   output logic [1:0]                     tx_core_lane4_toggle,
   output logic [15:0]                    tx_core_underrun_gray,
-  output logic                           tx_core_pmac_reserve
+  output logic                           tx_core_pmac_reserve,
+  output logic                           tx_core_stopped
 );
 
   // ---------------------------------------------------------------------------
@@ -357,7 +359,7 @@ module arn_mac_tx
                           REMAIN_W'(!queue_last_present);
   assign fragment_ok    = fragment_after >= min_fragment;
   assign rest_ok        = rest_after >= REMAIN_W'(min_fragment);
-  assign cut_request    = (cfg_tx_enable && eligible[0]) || hold_tx_hold;
+  assign cut_request    = (cfg_tx_enable && eligible[0]) || hold_tx_hold || stop_tx_stop;
   assign cut            = (state_q == TX_DATA) && (source_q == SRC_PMAC) && !channel_lost &&
                           !abort_next_q && pm_smds_q && cut_request && !current_last &&
                           fragment_ok && rest_ok;
@@ -372,13 +374,19 @@ module arn_mac_tx
   logic start_go;
   logic pm_abandon;
   logic pm_lost_q;
+  logic stopped_q;
+  logic stop_block;
 
-  assign express_go = cfg_tx_enable && eligible[0];
+  // Starts stay blocked while the stop report is still high, so no FIFO word
+  // leaves in the cycle in which the report falls.
+  assign stop_block = stop_tx_stop || stopped_q;
+  assign express_go = cfg_tx_enable && eligible[0] && !stop_block;
   assign respond_go = cfg_tx_enable && verify_tx_respond_pending && !pm_open_q;
   assign verify_go  = cfg_tx_enable && verify_tx_verify_pending && !pm_open_q;
-  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && joint_active_q[1] &&
-                      queue_head_valid && resume_ready;
-  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && eligible[1];
+  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && !stop_block &&
+                      joint_active_q[1] && queue_head_valid && resume_ready;
+  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && !stop_block &&
+                      eligible[1];
 
   // slice decision
   slice_kind_t kind;
@@ -665,6 +673,35 @@ module arn_mac_tx
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Stop report
+  // ---------------------------------------------------------------------------
+  // The last character of an mPacket reaches the pins up to three cycles
+  // after the sequencer ends it (line register, spilled check and the upper
+  // half of a lane-4 start), so the report waits out that tail.
+  localparam int LINE_TAIL = 3;
+
+  logic       fifo_on_line;
+  logic [1:0] line_tail_q;
+
+  assign fifo_on_line = (state_q == TX_DATA) && (source_q != SRC_CONTROL);
+
+  always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      line_tail_q <= '0;
+      stopped_q   <= 1'b0;
+    end else begin
+      if (frame_end && fifo_on_line) begin
+        line_tail_q <= 2'(LINE_TAIL);
+      end else if (line_tail_q != '0) begin
+        line_tail_q <= line_tail_q - 1'b1;
+      end
+      stopped_q <= stop_tx_stop && !fifo_on_line && (line_tail_q == '0);
+    end
+  end
+
+  assign tx_core_stopped = stopped_q;
 
   // ---------------------------------------------------------------------------
   // Line

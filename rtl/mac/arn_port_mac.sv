@@ -43,6 +43,11 @@ module arn_port_mac
   output logic                 mac_sch_pmac_flush,
   output logic                 mac_bm_pmac_reserve,
 
+  // transmit stop and enable for the buffer manager's reader, core clock
+  input  logic                 bm_mac_stop,
+  output logic                 mac_bm_stopped,
+  output logic                 mac_bm_tx_enable,
+
   input  reg_req_t             mgmt_mac_req,
   output reg_rsp_t             mac_mgmt_rsp
 );
@@ -365,6 +370,19 @@ module arn_port_mac
 
   assign verify_core_status = verify_status;
 
+  logic stop_tx_stop;
+
+  arn_sync #(
+    .WIDTH       (1),
+    .STAGES      (2),
+    .RESET_VALUE (1'b0)
+  ) u_stop_sync (
+    .clk   (xgmii_clk),
+    .rst_n (xgmii_rst_sync_n),
+    .d     (bm_mac_stop),
+    .q     (stop_tx_stop)
+  );
+
   arn_sync #(
     .WIDTH       (1),
     .STAGES      (2),
@@ -384,6 +402,7 @@ module arn_port_mac
   logic       tx_report_pmac_done;
   logic       tx_report_frag_sent;
   logic       tx_core_pmac_reserve;
+  logic       tx_core_stopped;
 
   arn_mac_tx #(
     .FIFO_DEPTH  (TX_DEPTH),
@@ -407,6 +426,7 @@ module arn_port_mac
     .verify_tx_verify_pending  (verify_tx_verify_pending),
     .verify_tx_respond_pending (verify_tx_respond_pending),
     .hold_tx_hold              (hold_tx_hold),
+    .stop_tx_stop              (stop_tx_stop),
     .tx_verify_verify_taken    (tx_verify_verify_taken),
     .tx_verify_verify_sent     (tx_verify_verify_sent),
     .tx_verify_respond_taken   (tx_verify_respond_taken),
@@ -419,7 +439,8 @@ module arn_port_mac
     .tx_core_stamp_toggle      (tx_core_stamp_toggle),
     .tx_core_lane4_toggle      (tx_core_lane4_toggle),
     .tx_core_underrun_gray     (tx_core_underrun_gray),
-    .tx_core_pmac_reserve      (tx_core_pmac_reserve)
+    .tx_core_pmac_reserve      (tx_core_pmac_reserve),
+    .tx_core_stopped           (tx_core_stopped)
   );
 
   arn_sync #(
@@ -432,6 +453,19 @@ module arn_port_mac
     .d     (tx_core_pmac_reserve),
     .q     (mac_bm_pmac_reserve)
   );
+
+  arn_sync #(
+    .WIDTH       (1),
+    .STAGES      (2),
+    .RESET_VALUE (1'b0)
+  ) u_stopped_sync (
+    .clk   (core_clk),
+    .rst_n (core_rst_n),
+    .d     (tx_core_stopped),
+    .q     (mac_bm_stopped)
+  );
+
+  assign mac_bm_tx_enable = core_tx_enable;
 
   arn_mm_tx_report u_report (
     .xgmii_clk             (xgmii_clk),

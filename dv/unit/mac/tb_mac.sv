@@ -115,6 +115,7 @@ module tb_mac;
     .mac_sch_preempt_active (),
     .mac_sch_pmac_busy      (),
     .mac_sch_pmac_sent      (),
+    .bm_mac_stop            (1'b0),
     .mgmt_mac_req         (mgmt_mac_req),
     .mac_mgmt_rsp         (mac_mgmt_rsp)
   );

@@ -86,6 +86,7 @@ module tb_mac_link;
       .mac_sch_preempt_active (preempt_active[side]),
       .mac_sch_pmac_busy      (pmac_busy),
       .mac_sch_pmac_sent      (pmac_sent),
+      .bm_mac_stop            (1'b0),
       .mgmt_mac_req           (reg_req[side]),
       .mac_mgmt_rsp           (reg_rsp[side])
     );

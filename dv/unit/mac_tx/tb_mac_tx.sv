@@ -72,6 +72,10 @@ module tb_mac_tx;
   pmac_ended_t           mac_sch_pmac_ended;
   logic       [1:0]      mac_sch_add_frag_size;
   logic                  mac_sch_pmac_flush;
+  logic                  mac_bm_pmac_reserve;
+  logic                  bm_mac_stop;
+  logic                  mac_bm_stopped;
+  logic                  mac_bm_tx_enable;
   reg_req_t              mgmt_mac_req;
   reg_rsp_t              mac_mgmt_rsp;
 
@@ -106,6 +110,10 @@ module tb_mac_tx;
     .mac_sch_pmac_ended     (mac_sch_pmac_ended),
     .mac_sch_add_frag_size  (mac_sch_add_frag_size),
     .mac_sch_pmac_flush     (mac_sch_pmac_flush),
+    .mac_bm_pmac_reserve    (mac_bm_pmac_reserve),
+    .bm_mac_stop            (bm_mac_stop),
+    .mac_bm_stopped         (mac_bm_stopped),
+    .mac_bm_tx_enable       (mac_bm_tx_enable),
     .mgmt_mac_req           (mgmt_mac_req),
     .mac_mgmt_rsp           (mac_mgmt_rsp)
   );
@@ -831,6 +839,7 @@ module tb_mac_tx;
     xgmii_rxc      = 8'hFF;
     mgmt_mac_req   = '0;
     sch_mac_hold   = 1'b0;
+    bm_mac_stop    = 1'b0;
     min_fragment   = 60;
     gap_min        = 1 << 30;
     #1;

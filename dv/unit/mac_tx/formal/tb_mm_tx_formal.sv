@@ -150,6 +150,7 @@ module tb_mm_tx_formal
     .verify_tx_verify_pending  (1'b0),
     .verify_tx_respond_pending (1'b0),
     .hold_tx_hold              (free_hold),
+    .stop_tx_stop              (1'b0),
     .tx_verify_verify_taken    (),
     .tx_verify_verify_sent     (),
     .tx_verify_respond_taken   (),
