@@ -80,3 +80,16 @@ bind arn_mac_tx arn_mm_tx_checker u_mm_checker (
   .cut              (cut)
 );
 
+
+bind arn_mac_tx arn_mac_tx_stop_checker u_stop_checker (
+  .xgmii_clk    (xgmii_clk),
+  .port_rst_n   (port_rst_n),
+  .stop_tx_stop (stop_tx_stop),
+  .stopped_q    (stopped_q),
+  .kind         (kind),
+  .source_q     (source_q),
+  .next_source  (next_source),
+  .pop_start    (pop_start),
+  .pm_start     (pm_start),
+  .pm_resume    (pm_resume)
+);

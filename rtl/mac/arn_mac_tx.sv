@@ -374,18 +374,13 @@ module arn_mac_tx
   logic start_go;
   logic pm_abandon;
   logic pm_lost_q;
-  logic stopped_q;
-  logic stop_block;
 
-  // Starts stay blocked while the stop report is still high, so no FIFO word
-  // leaves in the cycle in which the report falls.
-  assign stop_block = stop_tx_stop || stopped_q;
-  assign express_go = cfg_tx_enable && eligible[0] && !stop_block;
+  assign express_go = cfg_tx_enable && eligible[0] && !stop_tx_stop;
   assign respond_go = cfg_tx_enable && verify_tx_respond_pending && !pm_open_q;
   assign verify_go  = cfg_tx_enable && verify_tx_verify_pending && !pm_open_q;
-  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && !stop_block &&
+  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && !stop_tx_stop &&
                       joint_active_q[1] && queue_head_valid && resume_ready;
-  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && !stop_block &&
+  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && !stop_tx_stop &&
                       eligible[1];
 
   // slice decision
@@ -677,6 +672,8 @@ module arn_mac_tx
   // ---------------------------------------------------------------------------
   // Stop report
   // ---------------------------------------------------------------------------
+  logic stopped_q;
+
   // The last character of an mPacket reaches the pins up to three cycles
   // after the sequencer ends it (line register, spilled check and the upper
   // half of a lane-4 start), so the report waits out that tail.

@@ -314,6 +314,39 @@ module tb_mac_tx;
   bit          pins_busy;
   int          pins_ended;                                     // preemptable frames ended at the pins
 
+  // Transmit stop, section 3.6. Starts decided before the synchronized stop
+  // took effect may reach the pins up to four XGMII cycles after the stop,
+  // and one more when the clocks share an edge.
+  localparam longint STOP_START_PS  = 32_000;
+  localparam int     STOP_IDLE_MAX  = 15;
+  localparam int     STOP_FALL_MAX  = 15;
+  localparam int     CORE_PERIOD_PS = 2 * CORE_HALF_PS;
+
+  longint stop_rise_ps;
+  longint stop_fall_ps;
+  bit     stop_seen_low;
+  bit     stop_acked;
+  bit     stop_reset;
+  longint stop_ack_ps;
+  int     stop_ack_cycles;
+  int     stop_fall_cycles_max;
+  bit     stopped_seen_q;
+  longint line_end_ps;
+  longint line_start_ps;
+  bit     line_packet_stopped;
+  bit     line_start_late;
+
+  function automatic bit fifo_kind(kind_t kind);
+    return kind == KIND_EXPRESS || kind == KIND_START || kind == KIND_CONTINUE;
+  endfunction
+
+  // called once the kind of an mPacket is known and at its end
+  function automatic void stop_check_packet();
+    if (!fifo_kind(line_kind)) return;
+    if (line_start_late) fail("mPacket from a transmit FIFO started under the stop");
+    if (line_packet_stopped) fail("mPacket from a transmit FIFO on the pins while stopped");
+  endfunction
+
   function automatic void deliver(int channel, bytes_t data);
     bytes_t expected;
     forever begin
@@ -496,12 +529,18 @@ module tb_mac_tx;
       next_start_count  = 0;
       pins_busy        = 1'b0;
     end else begin
+      // this word still carries the mPacket that is open at its start
+      if (line_in_packet && u_dut.u_tx.stopped_q) line_packet_stopped = 1'b1;
       for (int lane = 0; lane < 8; lane++) begin
         value   = xgmii_txd[8*lane +: 8];
         control = xgmii_txc[lane];
         if (!line_in_packet) begin
           if (control && value == 8'hFB) begin
             if (lane != 0 && lane != 4) fail("start outside lanes 0 and 4");
+            // the word was launched at the edge before
+            line_start_ps       = $time - 2 * XGMII_HALF_PS;
+            line_packet_stopped = u_dut.u_tx.stopped_q;
+            line_start_late     = bm_mac_stop && ($time - stop_rise_ps > STOP_START_PS);
             // section 3.2: at least 9 bytes from a terminate to the next start
             if (line_end_position >= 0) begin
               if (line_position - line_end_position < 9) begin
@@ -518,6 +557,8 @@ module tb_mac_tx;
             line_bytes.delete();
           end
         end else if (control) begin
+          if (line_bytes.size() >= 7) stop_check_packet();
+          line_end_ps = $time;
           if (value == 8'hFD && line_bytes.size() >= 7) begin
             packet_done();
             line_end_position = line_position;
@@ -539,6 +580,7 @@ module tb_mac_tx;
           line_bytes.push_back(value);
           if (line_bytes.size() == 7) begin
             packet_begin();
+            stop_check_packet();
             if (line_kind == KIND_START) begin
               pins_busy = 1'b1;
               pins_frame++;
@@ -681,6 +723,90 @@ module tb_mac_tx;
   endtask
 
   // ===========================================================================
+  // Transmit stop
+  // ===========================================================================
+  // The reader's side of the four-phase handshake. A stop is acknowledged by
+  // a rise of mac_bm_stopped after the report was seen low since the stop
+  // rose. Latencies are counted in core cycles from the edge that raised or
+  // lowered the stop to the first edge that samples the new report.
+
+  task automatic set_stop(bit value);
+    if (value && !bm_mac_stop) begin
+      stop_rise_ps  = $time;
+      stop_seen_low = 1'b0;
+      stop_acked    = 1'b0;
+    end
+    if (!value && bm_mac_stop) begin
+      stop_fall_ps = $time;
+    end
+    bm_mac_stop = value;
+  endtask
+
+  always @(posedge core_clk) begin
+    int cycles;
+    if (bm_mac_stop) begin
+      if (!mac_bm_stopped) begin
+        if (stop_acked && !stop_reset) fail("mac_bm_stopped fell while the stop was high");
+        stop_seen_low = 1'b1;
+        stop_acked    = 1'b0;
+      end else if (stop_seen_low && !stop_acked) begin
+        stop_acked      = 1'b1;
+        stop_ack_ps     = $time;
+        stop_ack_cycles = int'(($time - stop_rise_ps) / CORE_PERIOD_PS);
+      end
+    end else if (core_rst_n && mac_bm_stopped) begin
+      cycles = int'(($time - stop_fall_ps) / CORE_PERIOD_PS);
+      if (cycles > STOP_FALL_MAX) begin
+        fail($sformatf("mac_bm_stopped still high %0d core cycles after the stop fell", cycles));
+      end
+    end else if (stopped_seen_q && !mac_bm_stopped) begin
+      cycles = int'(($time - stop_fall_ps) / CORE_PERIOD_PS);
+      if (cycles > stop_fall_cycles_max) stop_fall_cycles_max = cycles;
+    end
+    stopped_seen_q = mac_bm_stopped;
+  end
+
+  // Waits for the acknowledgement and returns its latency in core cycles.
+  task automatic wait_stopped(int limit_cycles, output int latency);
+    int guard;
+    guard = 0;
+    while (!stop_acked) begin
+      @(posedge core_clk);
+      guard++;
+      if (guard > limit_cycles) begin
+        fail($sformatf("stop not acknowledged within %0d core cycles", limit_cycles));
+      end
+    end
+    latency = stop_ack_cycles;
+  endtask
+
+  task automatic release_stop();
+    set_stop(1'b0);
+    wait_core(STOP_FALL_MAX + 2);
+    if (mac_bm_stopped) fail("mac_bm_stopped high after the release");
+  endtask
+
+  // The stop must hold every start back, so nothing may reach the pins.
+  task automatic expect_quiet(int cycles, string name);
+    int express_before;
+    int pmac_before;
+    int fragments_before;
+    express_before   = frames_express + frames_whole_sfd;
+    pmac_before      = frames_pmac;
+    fragments_before = fragments;
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge core_clk);
+      if (line_in_packet && line_bytes.size() >= 7 && fifo_kind(line_kind)) begin
+        fail($sformatf("%s: mPacket from a transmit FIFO on the line", name));
+      end
+    end
+    if (frames_express + frames_whole_sfd != express_before || frames_pmac != pmac_before ||
+        fragments != fragments_before) begin
+      fail($sformatf("%s: frame or fragment sent", name));
+    end
+  endtask
+
+  // ===========================================================================
   // Register bus
   // ===========================================================================
   task automatic reg_access(bit write, logic [REG_AW-1:0] addr, logic [31:0] wdata,
@@ -703,6 +829,9 @@ module tb_mac_tx;
   task automatic reg_write(logic [REG_AW-1:0] addr, logic [31:0] wdata);
     logic [31:0] rdata;
     reg_access(1'b1, addr, wdata, rdata);
+    if (addr == ADDR_CONTROL && mac_bm_tx_enable != wdata[1]) begin
+      fail("mac_bm_tx_enable differs from TX_ENABLE");
+    end
   endtask
 
   task automatic reg_read(logic [REG_AW-1:0] addr, output logic [31:0] rdata);
@@ -1362,6 +1491,458 @@ module tb_mac_tx;
     queue_frame(1, 500);
     wait_drained();
     if (frames_pmac != prior + 1) fail("no SMD-S frame after the core reset");
+
+    // -------------------------------------------------------------------------
+    // Transmit stop on an idle line
+    // -------------------------------------------------------------------------
+    // Section 3.6: the stop is acknowledged within STOP_IDLE_MAX core cycles
+    // at every phase of the clocks, and it holds back every frame queued
+    // under it. A verify from the partner is still answered.
+    preempt_without_verify(0);
+    wait_drained();
+    begin
+      int latency;
+      int idle_min;
+      int idle_max;
+      int prior_responds;
+      idle_min = 1 << 30;
+      idle_max = 0;
+      for (int k = 0; k < 40; k++) begin
+        wait_core($urandom_range(9, 1));
+        set_stop(1'b1);
+        wait_stopped(STOP_IDLE_MAX + 2, latency);
+        if (latency > STOP_IDLE_MAX) fail($sformatf("stop_idle: acknowledged after %0d core cycles", latency));
+        if (latency < idle_min) idle_min = latency;
+        if (latency > idle_max) idle_max = latency;
+        wait_core($urandom_range(30, 1));
+        release_stop();
+      end
+      set_stop(1'b1);
+      wait_stopped(STOP_IDLE_MAX + 2, latency);
+      for (int i = 0; i < 4; i++) begin
+        queue_frame(0, $urandom_range(300, 60));
+        queue_frame(1, $urandom_range(1500, 60));
+      end
+      expect_quiet(5000, "stop_idle");
+      prior_responds = responds;
+      pulse_rx(1'b0);
+      wait_core(2000);
+      if (responds != prior_responds + 1) fail("stop_idle: verify not answered while stopped");
+      expect_quiet(200, "stop_idle");
+      release_stop();
+      wait_drained();
+      $display("case stop_idle: 41 stops acknowledged in %0d to %0d core cycles, 8 frames held until the release, one respond sent while stopped",
+               idle_min, idle_max);
+
+      // From the fall of the stop to the start character of a 64-byte
+      // express frame that was eligible under it.
+      begin
+        longint start_min;
+        longint start_max;
+        longint start_lag;
+        start_min = 1 << 30;
+        start_max = 0;
+        for (int k = 0; k < 40; k++) begin
+          set_stop(1'b1);
+          wait_stopped(STOP_IDLE_MAX + 2, latency);
+          queue_frame(0, 60);
+          wait_core(100 + $urandom_range(9));
+          set_stop(1'b0);
+          wait_kind_start(KIND_EXPRESS);
+          start_lag = line_start_ps - stop_fall_ps;
+          if (start_lag < start_min) start_min = start_lag;
+          if (start_lag > start_max) start_max = start_lag;
+          wait_drained();
+        end
+        $display("case stop_idle: release to the start character of an eligible frame %0d to %0d ps",
+                 start_min, start_max);
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop during an express frame
+    // -------------------------------------------------------------------------
+    // The express frame on the line ends whole, and the stop is acknowledged
+    // once its last character has left the pins, within two XGMII cycles and
+    // the three core edges of the crossing. The frames behind it wait.
+    begin
+      int latency;
+      int after_end;
+      int prior_express;
+      int prior_abort;
+      prior_express = frames_express;
+      prior_abort   = aborted;
+      queue_frame(0, 9212);
+      queue_frame(0, 200);
+      queue_frame(1, 600);
+      wait_kind_start(KIND_EXPRESS);
+      set_stop(1'b1);
+      wait_stopped(5000, latency);
+      after_end = int'((stop_ack_ps - line_end_ps) / CORE_PERIOD_PS);
+      if (frames_express != prior_express + 1 || aborted != prior_abort) begin
+        fail("stop_express: the frame on the line was not sent whole");
+      end
+      if (after_end < 0 || after_end > 9) begin
+        fail($sformatf("stop_express: acknowledged %0d core cycles after the frame left the pins", after_end));
+      end
+      expect_quiet(3000, "stop_express");
+      release_stop();
+      wait_drained();
+      $display("case stop_express: 9,212-byte frame whole, acknowledged %0d core cycles after the stop, %0d after its end at the pins",
+               latency, after_end);
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop during a preemptable frame
+    // -------------------------------------------------------------------------
+    // The stop is raised one slice later at each step of a sweep over the
+    // frame. The first step cuts at the first permitted point, the cut never
+    // moves back, it lies at most 64 bytes after the byte on the pins when
+    // the stop rose, and once the rest cannot be cut the frame ends whole.
+    // The continuation waits for the release at every step.
+    for (int a = 0; a < 2; a++) begin
+      int add;
+      int length;
+      int first_cut;
+      int last_cut;
+      int prev_cut;
+      int cut_steps;
+      int whole_steps;
+      int worst_cut;
+      int worst_whole;
+      add         = a ? 3 : 0;
+      length      = a ? 1000 : 400;
+      preempt_without_verify(add);
+      wait_drained();
+      first_cut   = ((min_fragment + 7) / 8) * 8;
+      last_cut    = ((length - min_fragment) / 8) * 8;
+      prev_cut    = 0;
+      cut_steps   = 0;
+      whole_steps = 0;
+      worst_cut   = 0;
+      worst_whole = 0;
+      for (int k = 0; k * 8 < length + 64; k++) begin
+        int latency;
+        int at_pins;
+        int prior_fragments;
+        prior_fragments = fragments;
+        queue_frame(1, length);
+        wait_kind_start(KIND_START);
+        #(longint'(k) * 2 * XGMII_HALF_PS);
+        @(posedge core_clk);
+        at_pins = (line_in_packet && line_kind == KIND_START) ? line_bytes.size() - 7 : length;
+        set_stop(1'b1);
+        wait_stopped(2000, latency);
+        expect_quiet(300, "stop_pmac");
+        release_stop();
+        wait_drained();
+        if (cuts.size() > 1 || fragments != prior_fragments + cuts.size()) begin
+          fail($sformatf("stop_pmac step %0d: %0d cuts, %0d continuations", k, cuts.size(),
+                         fragments - prior_fragments));
+        end
+        if (cuts.size() == 1) begin
+          if (k == 0 && cuts[0] != first_cut) begin
+            fail($sformatf("stop_pmac: stop from the start cut after byte %0d, expected %0d",
+                           cuts[0] - 1, first_cut - 1));
+          end
+          if (cuts[0] < prev_cut || whole_steps > 0) begin
+            fail($sformatf("stop_pmac step %0d: cut after byte %0d moved back", k, cuts[0] - 1));
+          end
+          if (cuts[0] > first_cut && cuts[0] > at_pins + 64) begin
+            fail($sformatf("stop_pmac step %0d: cut after byte %0d, byte %0d on the pins at the stop",
+                           k, cuts[0] - 1, at_pins));
+          end
+          prev_cut = cuts[0];
+          cut_steps++;
+          if (latency > worst_cut) worst_cut = latency;
+        end else begin
+          if (at_pins + 64 < last_cut) begin
+            fail($sformatf("stop_pmac step %0d: not cut with byte %0d on the pins at the stop",
+                           k, at_pins));
+          end
+          whole_steps++;
+          if (latency > worst_whole) worst_whole = latency;
+        end
+      end
+      $display("case stop_pmac: addFragSize %0d, %0d-byte frames, %0d steps cut after bytes %0d to %0d, %0d whole, worst acknowledgement %0d core cycles cut and %0d whole",
+               add, length, cut_steps, first_cut - 1, prev_cut - 1, whole_steps, worst_cut,
+               worst_whole);
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop on frames that cannot be cut
+    // -------------------------------------------------------------------------
+    // A frame of 2M + 3 bytes with addFragSize 3, and a 9,212-byte
+    // preemptable frame started with SMD-E while preemption is off, end
+    // whole before the stop is acknowledged.
+    begin
+      int latency_short;
+      int latency_long;
+      int prior_fragments;
+      int prior_whole;
+      preempt_without_verify(3);
+      wait_drained();
+      prior_fragments = fragments;
+      queue_frame(1, 2 * min_fragment + 3);
+      wait_kind_start(KIND_START);
+      set_stop(1'b1);
+      wait_stopped(2000, latency_short);
+      if (fragments != prior_fragments || cuts.size() != 0 || open_frame) begin
+        fail("stop_uncut: frame of 2M + 3 bytes cut");
+      end
+      release_stop();
+      wait_drained();
+      reg_write(ADDR_MM_CONTROL, 32'h0);
+      wait_status(STATUS_INITIAL, 2000);
+      wait_core(40);
+      prior_whole = frames_whole_sfd;
+      queue_frame(1, 9212);
+      wait_kind_start(KIND_EXPRESS);
+      set_stop(1'b1);
+      wait_stopped(5000, latency_long);
+      if (frames_whole_sfd != prior_whole + 1) fail("stop_uncut: SMD-E frame not sent whole");
+      release_stop();
+      wait_drained();
+      $display("case stop_uncut: %0d-byte frame whole after %0d core cycles, 9,212-byte SMD-E frame whole after %0d",
+               2 * min_fragment + 3, latency_short, latency_long);
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop and hold together
+    // -------------------------------------------------------------------------
+    // Hold first, stop first and both at once. Whichever comes first parks
+    // the frame, and it resumes only when both are low. Express frames pass
+    // the hold once the stop is released.
+    preempt_without_verify(0);
+    begin
+      int latency [3];
+      for (int order = 0; order < 3; order++) begin
+        int prior_fragments;
+        int guard;
+        wait_drained();
+        prior_fragments = fragments;
+        queue_frame(1, 2000);
+        wait_kind_start(KIND_START);
+        if (order == 0) begin
+          set_hold(1'b1);
+          guard = 0;
+          while (cuts.size() == 0 || line_in_packet) begin
+            @(posedge core_clk);
+            guard++;
+            if (guard > 2000) fail("stop_hold: frame not cut by hold");
+          end
+          wait_core(20);
+          set_stop(1'b1);
+          wait_stopped(STOP_IDLE_MAX + 2, latency[order]);
+          set_hold(1'b0);
+          expect_quiet(1000, "stop_hold, hold released under the stop");
+          release_stop();
+        end else if (order == 1) begin
+          set_stop(1'b1);
+          wait_stopped(2000, latency[order]);
+          set_hold(1'b1);
+          wait_core(20);
+          release_stop();
+          queue_frame(0, 100);
+          guard = 0;
+          while (expect_frames[0].size() != 0) begin
+            @(posedge core_clk);
+            guard++;
+            if (guard > 2000) fail("stop_hold: express frame held back by hold");
+          end
+          wait_core(500);
+          if (fragments != prior_fragments) fail("stop_hold: resumed under hold after the release of the stop");
+          set_hold(1'b0);
+        end else begin
+          set_hold(1'b1);
+          set_stop(1'b1);
+          wait_stopped(2000, latency[order]);
+          expect_quiet(1000, "stop_hold, both");
+          set_hold(1'b0);
+          release_stop();
+        end
+        wait_drained();
+        if (fragments != prior_fragments + 1 || cuts.size() != 1) begin
+          fail($sformatf("stop_hold order %0d: %0d continuations, %0d cuts", order,
+                         fragments - prior_fragments, cuts.size()));
+        end
+      end
+      $display("case stop_hold: hold then stop acknowledged in %0d core cycles, stop then hold in %0d, both in %0d, one resume each after both fell",
+               latency[0], latency[1], latency[2]);
+    end
+
+    // -------------------------------------------------------------------------
+    // Release of the stop and the four-word rule
+    // -------------------------------------------------------------------------
+    // As in resume_starved with the stop in place of hold, the continuation
+    // of a cut that leaves three words in hand waits after the release until
+    // a fourth word is written. Frames whose first three words are written
+    // under the stop do not start at the release either.
+    begin
+      tx_word_t held [$];
+      tx_word_t held_express [$];
+      int       prior_fragments;
+      int       prior_express;
+      int       prior_abort;
+      int       latency;
+      int       guard;
+      preempt_without_verify(0);
+      wait_drained();
+      prior_fragments = fragments;
+      prior_abort     = aborted;
+      queue_frame(1, 1000);
+      held.delete();
+      while (tx_words[1].size() > 5) held.push_front(tx_words[1].pop_back());
+      wait_kind_start(KIND_START);
+      set_stop(1'b1);
+      wait_stopped(2000, latency);
+      if (cuts.size() != 1 || cuts[0] != 64) fail("stop_release: frame of five words not cut after byte 63");
+      release_stop();
+      for (int i = 0; i < 200; i++) begin
+        @(posedge core_clk);
+        if (fragments != prior_fragments) begin
+          fail($sformatf("stop_release: resumed %0d core cycles after the release with three words in hand", i));
+        end
+      end
+      tx_words[1] = {tx_words[1], held};
+      wait_drained();
+      if (fragments != prior_fragments + 1 || aborted != prior_abort) fail("stop_release: frame not whole after the fourth word");
+
+      prior_express = frames_express;
+      set_stop(1'b1);
+      wait_stopped(STOP_IDLE_MAX + 2, latency);
+      queue_frame(0, 1000);
+      queue_frame(1, 1000);
+      held_express.delete();
+      held.delete();
+      while (tx_words[0].size() > 3) held_express.push_front(tx_words[0].pop_back());
+      while (tx_words[1].size() > 3) held.push_front(tx_words[1].pop_back());
+      wait_core(200);
+      release_stop();
+      for (int i = 0; i < 200; i++) begin
+        @(posedge core_clk);
+        if (line_in_packet) fail("stop_release: frame started on three words after the release");
+      end
+      tx_words[0] = {tx_words[0], held_express};
+      tx_words[1] = {tx_words[1], held};
+      wait_drained();
+      if (frames_express != prior_express + 1) fail("stop_release: express frame lost");
+      $display("case stop_release: no resume and no start on three words after the release, frames whole after the fourth, report fell within %0d core cycles",
+               stop_fall_cycles_max);
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop with TX_ENABLE clear
+    // -------------------------------------------------------------------------
+    // mac_bm_tx_enable follows TX_ENABLE. A suspended fragment resumes while
+    // TX_ENABLE is clear (section 3.5.3), but not under the stop, and new
+    // frames wait for TX_ENABLE after the release.
+    begin
+      int latency;
+      int prior_fragments;
+      int prior_pmac;
+      int guard;
+      preempt_without_verify(0);
+      wait_drained();
+      if (!mac_bm_tx_enable) fail("mac_bm_tx_enable low with TX_ENABLE set");
+      prior_fragments = fragments;
+      prior_pmac      = frames_pmac;
+      queue_frame(1, 2000);
+      wait_kind_start(KIND_START);
+      set_hold(1'b1);
+      guard = 0;
+      while (cuts.size() == 0 || line_in_packet) begin
+        @(posedge core_clk);
+        guard++;
+        if (guard > 2000) fail("stop_tx_disabled: frame not cut by hold");
+      end
+      reg_write(ADDR_CONTROL, 32'h1);
+      queue_frame(0, 200);
+      queue_frame(1, 300);
+      set_stop(1'b1);
+      wait_stopped(STOP_IDLE_MAX + 2, latency);
+      set_hold(1'b0);
+      expect_quiet(2000, "stop_tx_disabled");
+      release_stop();
+      guard = 0;
+      while (frames_pmac == prior_pmac) begin
+        @(posedge core_clk);
+        guard++;
+        if (guard > 5000) fail("stop_tx_disabled: suspended frame not resumed after the release");
+      end
+      if (fragments != prior_fragments + 1) fail("stop_tx_disabled: suspended frame not resumed once");
+      expect_quiet(2000, "stop_tx_disabled, TX_ENABLE clear");
+      set_stop(1'b1);
+      wait_stopped(STOP_IDLE_MAX + 2, latency);
+      release_stop();
+      expect_quiet(500, "stop_tx_disabled, TX_ENABLE clear");
+      reg_write(ADDR_CONTROL, 32'h3);
+      wait_drained();
+      $display("case stop_tx_disabled: acknowledged in %0d core cycles, suspended frame resumed after the release, queued frames after TX_ENABLE",
+               latency);
+    end
+
+    // -------------------------------------------------------------------------
+    // Joint transmit reset while stopped
+    // -------------------------------------------------------------------------
+    // A core reset, which resets both transmit FIFOs jointly, and a port reset
+    // while a frame is parked under the stop. The parked frame is abandoned,
+    // the report falls with the reset and rises again while the stop stays
+    // high, and nothing is sent until the release.
+    for (int which = 0; which < 2; which++) begin
+      int     latency;
+      int     again;
+      int     prior_fragments;
+      int     guard;
+      longint release_ps;
+      preempt_without_verify(0);
+      wait_drained();
+      queue_frame(1, 3000);
+      wait_kind_start(KIND_START);
+      set_stop(1'b1);
+      wait_stopped(2000, latency);
+      if (!open_frame || line_in_packet) fail("stop_reset: frame not parked by the stop");
+      expect_lost     = 1'b1;
+      prior_fragments = fragments;
+      stop_reset      = 1'b1;
+      if (which == 0) begin
+        core_rst_n = 1'b0;
+        wait_core(50);
+        @(posedge core_clk);
+        #1;
+        core_rst_n = 1'b1;
+        pins_busy  = 1'b0;
+      end else begin
+        xgmii_rst_n = 1'b0;
+        wait_core(100);
+        xgmii_rst_n = 1'b1;
+      end
+      release_ps = $time;
+      guard = 0;
+      while (!stop_acked) begin
+        @(posedge core_clk);
+        guard++;
+        if (guard > STOP_IDLE_MAX + 4) fail("stop_reset: stop not acknowledged again after the reset");
+      end
+      again      = int'((stop_ack_ps - release_ps) / CORE_PERIOD_PS);
+      stop_reset = 1'b0;
+      if (which == 0) begin
+        reg_expect(ADDR_MM_STATUS, STATUS_INITIAL);
+        if (!mac_bm_tx_enable) fail("stop_reset: mac_bm_tx_enable not at its reset value");
+      end
+      for (int i = 0; i < 4; i++) begin
+        queue_frame($urandom_range(1), $urandom_range(1500, 60));
+      end
+      expect_quiet(3000, "stop_reset");
+      release_stop();
+      wait_drained();
+      expect_lost = 1'b0;
+      if (fragments != prior_fragments) fail("stop_reset: continuation of the parked frame sent");
+      // the partner discards the abandoned frame at the next SMD-S
+      open_frame = 1'b0;
+      $display("case stop_%s_reset: parked frame abandoned, acknowledged again %0d core cycles after the reset",
+               (which == 0) ? "core" : "port", again);
+    end
 
     $display("frames lost to resets: %0d, aborted mPackets: %0d, shortest gap %0d bytes",
              lost_frames, aborted, gap_min);
