@@ -89,6 +89,10 @@ bind arn_mac_tx arn_mac_tx_stop_checker u_stop_checker (
   .kind         (kind),
   .source_q     (source_q),
   .next_source  (next_source),
+  .frame_end    (frame_end),
+  .end_spill    (end_spill),
+  .end_upper    (end_lane[2]),
+  .swap_q       (swap_q),
   .pop_start    (pop_start),
   .pm_start     (pm_start),
   .pm_resume    (pm_resume)

@@ -674,11 +674,10 @@ module arn_mac_tx
   // ---------------------------------------------------------------------------
   logic stopped_q;
 
-  // The last character of an mPacket reaches the pins up to three cycles
-  // after the sequencer ends it (line register, spilled check and the upper
-  // half of a lane-4 start), so the report waits out that tail.
-  localparam int LINE_TAIL = 3;
-
+  // The terminate of an mPacket reaches the pins one cycle after the
+  // sequencer ends it, one more when it spills into the next word, and one
+  // more in a lane-4 start when it lies in the upper half. The report waits
+  // out that tail, so it holds at the pins.
   logic       fifo_on_line;
   logic [1:0] line_tail_q;
 
@@ -690,7 +689,7 @@ module arn_mac_tx
       stopped_q   <= 1'b0;
     end else begin
       if (frame_end && fifo_on_line) begin
-        line_tail_q <= 2'(LINE_TAIL);
+        line_tail_q <= 2'd1 + 2'(end_spill) + 2'(swap_q && end_lane[2]);
       end else if (line_tail_q != '0) begin
         line_tail_q <= line_tail_q - 1'b1;
       end

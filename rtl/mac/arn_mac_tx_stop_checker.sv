@@ -10,6 +10,10 @@ module arn_mac_tx_stop_checker (
   input logic [1:0] kind,
   input logic [1:0] source_q,
   input logic [1:0] next_source,
+  input logic       frame_end,
+  input logic       end_spill,
+  input logic       end_upper,
+  input logic       swap_q,
   input logic       pop_start,
   input logic       pm_start,
   input logic       pm_resume
@@ -19,16 +23,16 @@ module arn_mac_tx_stop_checker (
   localparam logic [1:0] SLICE_PREAMBLE = 2'd1;
   localparam logic [1:0] SRC_CONTROL    = 2'd2;
 
-  // The line register, a spilled check and the upper half of a lane-4 start
-  // keep a slice off the pins for up to three cycles after the sequencer
-  // takes it, so the report may rise no earlier than five edges after it.
-  localparam int QUIET_EDGES = 4;
-
   // ---------------------------------------------------------------------------
   // Slices taken from the transmit FIFOs
   // ---------------------------------------------------------------------------
+  // A slice reaches the pins one edge after the sequencer takes it. The
+  // terminate takes one more when it spills and one more in a lane-4 start
+  // when it lies in the upper half. The report may be seen one edge after
+  // the pins are quiet.
   logic       fifo_slice;
   logic [2:0] quiet_q;
+  logic [2:0] need_q;
 
   assign fifo_slice = (kind == SLICE_PREAMBLE) ? (next_source != SRC_CONTROL) :
                       (kind != SLICE_IDLE) && (source_q != SRC_CONTROL);
@@ -36,8 +40,10 @@ module arn_mac_tx_stop_checker (
   always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       quiet_q <= '1;
+      need_q  <= '0;
     end else if (fifo_slice) begin
       quiet_q <= '0;
+      need_q  <= frame_end ? 3'd2 + 3'(end_spill) + 3'(swap_q && end_upper) : 3'd4;
     end else if (quiet_q != '1) begin
       quiet_q <= quiet_q + 1'b1;
     end
@@ -55,7 +61,7 @@ module arn_mac_tx_stop_checker (
   // A start may be decided at the edge at which the report falls.
   a_stopped_quiet :
   assert property (@(posedge xgmii_clk) disable iff (!port_rst_n)
-    stopped_q |-> (int'(quiet_q) >= QUIET_EDGES) && (!fifo_slice || !stop_tx_stop))
+    stopped_q |-> (quiet_q >= need_q) && (!fifo_slice || !stop_tx_stop))
   else $error("transmit FIFO word on the line while stopped is reported");
 
   a_stopped_only_stop :

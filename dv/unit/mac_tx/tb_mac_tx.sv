@@ -333,6 +333,7 @@ module tb_mac_tx;
   bit     stopped_seen_q;
   longint line_end_ps;
   longint line_start_ps;
+  int     line_end_lane;
   bit     line_packet_stopped;
   bit     line_start_late;
 
@@ -558,7 +559,8 @@ module tb_mac_tx;
           end
         end else if (control) begin
           if (line_bytes.size() >= 7) stop_check_packet();
-          line_end_ps = $time;
+          line_end_ps   = $time;
+          line_end_lane = lane;
           if (value == 8'hFD && line_bytes.size() >= 7) begin
             packet_done();
             line_end_position = line_position;
@@ -1705,6 +1707,59 @@ module tb_mac_tx;
       wait_drained();
       $display("case stop_uncut: %0d-byte frame whole after %0d core cycles, 9,212-byte SMD-E frame whole after %0d",
                2 * min_fragment + 3, latency_short, latency_long);
+    end
+
+    // -------------------------------------------------------------------------
+    // Stop against the end of every mPacket
+    // -------------------------------------------------------------------------
+    // Back-to-back frames of random lengths on both channels end in every
+    // lane and start in both, and short stops come at random times. Where
+    // the stop was in effect before the last mPacket ended, the report must
+    // rise with the pins quiet and within the three core edges of its
+    // crossing after the last character.
+    preempt_without_verify(1);
+    wait_drained();
+    begin
+      int stops;
+      int checked;
+      int tail_max;
+      int end_lanes [8];
+      stops    = 0;
+      checked  = 0;
+      tail_max = 0;
+      foreach (end_lanes[i]) end_lanes[i] = 0;
+      for (int i = 0; i < 150; i++) begin
+        queue_frame(1, $urandom_range(700, 60));
+        if ($urandom_range(1) == 0) queue_frame(0, $urandom_range(200, 60));
+      end
+      fork
+        begin
+          while (expect_frames[0].size() + expect_frames[1].size() > 0) begin
+            int latency;
+            int after_end;
+            wait_core($urandom_range(300, 20));
+            set_stop(1'b1);
+            wait_stopped(5000, latency);
+            if (line_end_ps - stop_rise_ps > 52_000) begin
+              after_end = int'((stop_ack_ps - line_end_ps) / CORE_PERIOD_PS);
+              if (after_end < 0 || after_end > 3) begin
+                fail($sformatf("stop_tail: acknowledged %0d core cycles after the last character in lane %0d",
+                               after_end, line_end_lane));
+              end
+              if (after_end > tail_max) tail_max = after_end;
+              end_lanes[line_end_lane]++;
+              checked++;
+            end
+            stops++;
+            wait_core($urandom_range(40, 1));
+            release_stop();
+          end
+        end
+        wait_drained();
+      join
+      $display("case stop_tail: %0d stops, %0d after an mPacket end, acknowledged at most %0d core cycles after it, ends in lanes 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+               stops, checked, tail_max, end_lanes[0], end_lanes[1], end_lanes[2], end_lanes[3],
+               end_lanes[4], end_lanes[5], end_lanes[6], end_lanes[7]);
     end
 
     // -------------------------------------------------------------------------
