@@ -73,7 +73,12 @@ bind arn_bm_reader arn_bm_reader_checker #(
   .eligible         (eligible),
   .rank             (rank),
   .fill_urgent      (fill_urgent),
-  .regs_rd_frame_limit (regs_rd_frame_limit)
+  .regs_rd_frame_limit (regs_rd_frame_limit),
+  .mac_bm_tx_enable (mac_bm_tx_enable),
+  .mac_bm_stopped   (mac_bm_stopped),
+  .bm_mac_stop      (bm_mac_stop),
+  .parked_q         (parked_q),
+  .victim_q         (victim_q)
 );
 
 bind arn_bm_release arn_bm_release_checker u_release_checker (

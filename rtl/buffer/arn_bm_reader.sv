@@ -23,6 +23,10 @@ module arn_bm_reader
   input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_busy,
   input  logic        [NUM_PORTS-1:0]            mac_bm_pmac_reserve,
   input  logic        [NUM_PORTS-1:0]            sch_bm_hold,
+  input  logic        [NUM_PORTS-1:0]            mac_bm_tx_enable,
+  input  logic        [NUM_PORTS-1:0]            mac_bm_preempt_active,
+  input  logic        [NUM_PORTS-1:0]            mac_bm_stopped,
+  output logic        [NUM_PORTS-1:0]            bm_mac_stop,
 
   // data RAM
   input  logic                                   write_ram_valid_s1,
@@ -186,163 +190,6 @@ module arn_bm_reader
   end
 
   // ---------------------------------------------------------------------------
-  // Frame starts
-  // ---------------------------------------------------------------------------
-  // A port is busy while one of its channels has a frame in progress. A frame
-  // start on an idle port waits while regs_rd_frame_limit ports are busy, so
-  // the busy ports never drain more words than the reads carry. The count is
-  // registered, so the cycle after such a start admits no other one.
-  //
-  // While an idle port waits at the limit, the waiting ports start in the
-  // order in which their requests arose, and a busy port starts no
-  // preemptable frame and express frames only within EXPRESS_WAIT_BYTES,
-  // so every busy port becomes idle within a bounded time.
-  logic [NUM_PORTS-1:0]    port_busy;
-  logic [PORT_COUNT_W-1:0] busy_count;
-  logic                    at_limit;
-  logic [NUM_CHANNELS-1:0] start_ok;
-  logic                    port_start;
-  logic                    start_open_q;
-
-  always_comb begin
-    busy_count = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_busy[p] = started_q[2*p] || started_q[2*p+1];
-      busy_count   = busy_count + PORT_COUNT_W'(port_busy[p]);
-    end
-    at_limit = !(32'(busy_count) < 32'(regs_rd_frame_limit));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_open_q <= 1'b0;
-    end else begin
-      start_open_q <= !at_limit && !port_start;
-    end
-  end
-
-  // Start requests of idle ports
-  logic [NUM_PORTS-1:0]                port_request;
-  logic [NUM_PORTS-1:0]                request_q;
-  logic [NUM_PORTS-1:0]                request_rise;
-  logic [NUM_PORTS-1:0]                wait_q;
-  logic                                start_wait_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] first_q;
-  logic [NUM_PORTS-1:0]                oldest_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_request[p] = !port_busy[p]
-                     && ((job_valid[2*p] && !is_discard[2*p] && room_ok_q[2*p])
-                         || (job_valid[2*p+1] && !is_discard[2*p+1] && room_ok_q[2*p+1]));
-      request_rise[p] = port_request[p] && !request_q[p];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_q    <= '0;
-      wait_q       <= '0;
-      start_wait_q <= 1'b0;
-    end else begin
-      request_q    <= port_request;
-      wait_q       <= port_request & (wait_q | {NUM_PORTS{at_limit}});
-      start_wait_q <= |(port_request & (wait_q | {NUM_PORTS{at_limit}}));
-    end
-  end
-
-  // Request age. first_q[i][j], i < j, is set when port i asked first. Two
-  // requests of the same cycle go by port index.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_q <= '0;
-    end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int j = i + 1; j < NUM_PORTS; j++) begin
-          if (request_rise[i] || request_rise[j]) begin
-            first_q[i][j] <= request_rise[j];
-          end
-        end
-      end
-    end
-  end
-
-  // Oldest waiting port, registered from the waits of the previous cycle
-  logic [NUM_PORTS-1:0] oldest;
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      oldest[i] = wait_q[i];
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        if (j < i && wait_q[j] && first_q[j][i]) begin
-          oldest[i] = 1'b0;
-        end else if (j > i && wait_q[j] && !first_q[i][j]) begin
-          oldest[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oldest_q <= '0;
-    end else begin
-      oldest_q <= oldest;
-    end
-  end
-
-  // Express budget of a busy port. Every express frame in progress during a
-  // wait is charged its length and WAIT_CHARGE_BYTES once. The charges are
-  // cleared while the port is idle or no port waits.
-  localparam int SPENT_W = $clog2(EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + WAIT_CHARGE_BYTES + 1);
-
-  logic [SPENT_W-1:0]   express_spent_q [NUM_PORTS];
-  logic [SPENT_W-1:0]   express_spent   [NUM_PORTS];
-  logic [NUM_PORTS-1:0] express_charged_q;
-  logic [NUM_PORTS-1:0] express_allow_q;
-  logic [NUM_PORTS-1:0] hold_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      express_spent[p] = express_spent_q[p];
-      if (!port_busy[p] || !start_wait_q) begin
-        express_spent[p] = '0;
-      end else if (started_q[2*p] && !express_charged_q[p]) begin
-        express_spent[p] = express_spent_q[p] + SPENT_W'(job[2*p].job.desc.length)
-                         + SPENT_W'(WAIT_CHARGE_BYTES);
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_budget
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        express_spent_q[p]   <= '0;
-        express_charged_q[p] <= 1'b0;
-        express_allow_q[p]   <= 1'b1;
-        hold_q[p]            <= 1'b0;
-      end else begin
-        express_spent_q[p]   <= express_spent[p];
-        express_charged_q[p] <= port_busy[p] && start_wait_q && started_q[2*p];
-        express_allow_q[p]   <= 32'(express_spent[p]) < EXPRESS_WAIT_BYTES;
-        hold_q[p]            <= sch_bm_hold[p];
-      end
-    end
-  end
-
-  always_comb begin
-    start_ok = '1;
-    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
-      if (port_busy[c/2]) begin
-        start_ok[c] = started_q[c] || !start_wait_q
-                   || ((c % 2 == 0) && (express_allow_q[c/2] || hold_q[c/2]));
-      end else begin
-        start_ok[c] = start_open_q && (!start_wait_q || oldest_q[c/2]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Frames at the pins
   // ---------------------------------------------------------------------------
   // A frame has reached the pins once the channel holds fewer words than were
@@ -413,6 +260,376 @@ module arn_bm_reader
     assign line_reserve[2*p]   = 1'b0;
     assign line_reserve[2*p+1] = mac_bm_pmac_reserve[p];
   end
+
+  // ---------------------------------------------------------------------------
+  // Frame starts
+  // ---------------------------------------------------------------------------
+  // A port is busy while one of its channels has a frame in progress, and it
+  // counts against regs_rd_frame_limit unless it is parked. A frame start on
+  // an idle port, or the release of a parked one, takes an open start. The
+  // count is registered, so the cycle after a start admits no other one.
+  logic [NUM_PORTS-1:0]    port_busy;
+  logic [NUM_PORTS-1:0]    port_counted;
+  logic [PORT_COUNT_W-1:0] busy_count;
+  logic                    at_limit;
+  logic                    at_limit_q;
+  logic [NUM_CHANNELS-1:0] start_ok;
+  logic                    port_start;
+  logic                    start_open_q;
+  logic [NUM_PORTS-1:0]    stop_q;
+  logic [NUM_PORTS-1:0]    parked_q;
+
+  always_comb begin
+    busy_count = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_busy[p]    = started_q[2*p] || started_q[2*p+1];
+      port_counted[p] = port_busy[p] && !parked_q[p];
+      busy_count      = busy_count + PORT_COUNT_W'(port_counted[p]);
+    end
+    at_limit = !(32'(busy_count) < 32'(regs_rd_frame_limit));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_open_q <= 1'b0;
+      at_limit_q   <= 1'b0;
+    end else begin
+      start_open_q <= !at_limit && !port_start;
+      at_limit_q   <= at_limit;
+    end
+  end
+
+  // Port state from the MAC and the scheduler
+  // The express channel is idle once its last frame is read in full and has
+  // reached the line, which a stop does not cut short.
+  logic [NUM_PORTS-1:0] tx_enable_q;
+  logic [NUM_PORTS-1:0] hold_q;
+  logic [NUM_PORTS-1:0] express_empty;
+  logic [NUM_PORTS-1:0] express_idle;
+  logic [NUM_PORTS-1:0] express_ready;
+  logic [NUM_PORTS-1:0] pmac_in_use;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_enable_q <= '0;
+      hold_q      <= '0;
+    end else begin
+      tx_enable_q <= mac_bm_tx_enable;
+      hold_q      <= sch_bm_hold;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_empty[p] = !started_q[2*p] && (held[2*p] == '0);
+      express_idle[p]  = !started_q[2*p] && ((held[2*p] == '0) || at_pins_q[2*p]);
+      express_ready[p] = job_valid[2*p] && !is_discard[2*p] && room_ok_q[2*p];
+      pmac_in_use[p]   = started_q[2*p+1] || job_valid[2*p+1] || (held[2*p+1] != '0)
+                      || mac_bm_pmac_busy[p];
+    end
+  end
+
+  // Start requests
+  // An idle port whose TX_ENABLE is clear asks for no start, because its
+  // line would not drain the frame. A parked port asks to be released once
+  // its cause has ended, and it always waits in the start order. An express
+  // request comes from an idle or parked port with an express frame ready
+  // and, for an idle port, preemptable frames on its other channel.
+  logic [NUM_PORTS-1:0]                port_request;
+  logic [NUM_PORTS-1:0]                resume_request;
+  logic [NUM_PORTS-1:0]                express_request;
+  logic [NUM_PORTS-1:0]                request_q;
+  logic [NUM_PORTS-1:0]                request_rise;
+  logic [NUM_PORTS-1:0]                express_rise;
+  logic [NUM_PORTS-1:0]                wait_q;
+  logic                                start_wait_q;
+  logic                                contended;
+  logic [NUM_PORTS-1:0]                express_q;
+  logic [NUM_PORTS-1:0]                express_first_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] first_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] express_age_q;
+  logic [NUM_PORTS-1:0]                oldest_q;
+  logic [NUM_PORTS-1:0]                victim_q;
+  logic [NUM_PORTS-1:0]                budget_q;
+
+  // A hold or a clear TX_ENABLE parks a port only while a port that is not
+  // parked waits, so that an uncontended hold resumes at the MAC as before.
+  assign contended = |(wait_q & ~parked_q);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      resume_request[p]  = parked_q[p] && tx_enable_q[p]
+                        && (victim_q[p] || budget_q[p] || !hold_q[p] || express_ready[p]
+                            || !contended);
+      express_request[p] = tx_enable_q[p] && express_ready[p]
+                        && (parked_q[p] || (!port_busy[p] && pmac_in_use[p]));
+      port_request[p]    = resume_request[p]
+                        || (!port_busy[p] && tx_enable_q[p]
+                            && ((job_valid[2*p] && !is_discard[2*p] && room_ok_q[2*p])
+                                || (job_valid[2*p+1] && !is_discard[2*p+1] && room_ok_q[2*p+1])));
+      request_rise[p]    = port_request[p] && !request_q[p];
+      express_rise[p]    = express_request[p] && !express_q[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q    <= '0;
+      wait_q       <= '0;
+      start_wait_q <= 1'b0;
+      express_q    <= '0;
+    end else begin
+      request_q    <= port_request;
+      wait_q       <= port_request & (wait_q | resume_request | {NUM_PORTS{at_limit}});
+      start_wait_q <= |(port_request & (wait_q | resume_request | {NUM_PORTS{at_limit}}));
+      express_q    <= express_request;
+    end
+  end
+
+  // Request age. first_q[i][j], i < j, is set when port i asked first, and
+  // express_age_q[i][j] when its express request came first. Two requests
+  // of the same cycle go by port index.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q       <= '0;
+      express_age_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = i + 1; j < NUM_PORTS; j++) begin
+          if (request_rise[i] || request_rise[j]) begin
+            first_q[i][j] <= request_rise[j];
+          end
+          if (express_rise[i] || express_rise[j]) begin
+            express_age_q[i][j] <= express_rise[j];
+          end
+        end
+      end
+    end
+  end
+
+  // Oldest waiting port and oldest express request, registered
+  logic [NUM_PORTS-1:0] oldest;
+  logic [NUM_PORTS-1:0] express_first;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      oldest[i]        = wait_q[i];
+      express_first[i] = express_q[i];
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (j < i && wait_q[j] && first_q[j][i]) begin
+          oldest[i] = 1'b0;
+        end else if (j > i && wait_q[j] && !first_q[i][j]) begin
+          oldest[i] = 1'b0;
+        end
+        if (j < i && express_q[j] && express_age_q[j][i]) begin
+          express_first[i] = 1'b0;
+        end else if (j > i && express_q[j] && !express_age_q[i][j]) begin
+          express_first[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q        <= '0;
+      express_first_q <= '0;
+    end else begin
+      oldest_q        <= oldest;
+      express_first_q <= express_first & express_request;
+    end
+  end
+
+  // Express budget of a busy port. Every express frame in progress during a
+  // wait is charged its length and WAIT_CHARGE_BYTES once. The charges are
+  // cleared while the port is idle or no port waits, and when a parked port
+  // is released.
+  localparam int SPENT_W = $clog2(EXPRESS_WAIT_BYTES + MAX_FRAME_BYTES + WAIT_CHARGE_BYTES + 1);
+
+  logic [SPENT_W-1:0]   express_spent_q [NUM_PORTS];
+  logic [SPENT_W-1:0]   express_spent   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] express_charged_q;
+  logic [NUM_PORTS-1:0] express_allow_q;
+  logic [NUM_PORTS-1:0] release_port;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_spent[p] = express_spent_q[p];
+      if (!port_busy[p] || !start_wait_q || release_port[p]) begin
+        express_spent[p] = '0;
+      end else if (started_q[2*p] && !express_charged_q[p]) begin
+        express_spent[p] = express_spent_q[p] + SPENT_W'(job[2*p].job.desc.length)
+                         + SPENT_W'(WAIT_CHARGE_BYTES);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_budget
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        express_spent_q[p]   <= '0;
+        express_charged_q[p] <= 1'b0;
+        express_allow_q[p]   <= 1'b1;
+      end else begin
+        express_spent_q[p]   <= express_spent[p];
+        express_charged_q[p] <= port_busy[p] && start_wait_q && started_q[2*p];
+        express_allow_q[p]   <= 32'(express_spent[p]) < EXPRESS_WAIT_BYTES;
+      end
+    end
+  end
+
+  // Start grants
+  // An open start goes to the oldest waiting port while any port waits, and
+  // else to any idle port. An express request at the limit takes a token
+  // with the stop of a victim and starts at once, so the victim's line
+  // drains beside it until its cut. The token serves one request at a time.
+  logic                 token_q;
+  logic [NUM_PORTS-1:0] token_owner_q;
+  logic                 overlap_room_q;
+  logic [NUM_PORTS-1:0] express_grant;
+  logic [NUM_PORTS-1:0] order_grant;
+  logic                 free_grant;
+
+  always_comb begin
+    free_grant = start_open_q && !start_wait_q;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_grant[p] = token_q && token_owner_q[p];
+      order_grant[p]   = oldest_q[p] && start_open_q && start_wait_q;
+      release_port[p]  = parked_q[p] && ((express_grant[p] && express_q[p])
+                                        || (order_grant[p] && request_q[p]));
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
+      if (parked_q[c/2]) begin
+        start_ok[c] = 1'b0;
+      end else if (port_busy[c/2]) begin
+        start_ok[c] = started_q[c]
+                   || (!stop_q[c/2]
+                       && (!start_wait_q || ((c % 2 == 0) && express_allow_q[c/2])));
+      end else begin
+        start_ok[c] = !stop_q[c/2] && tx_enable_q[c/2]
+                   && (free_grant || order_grant[c/2] || ((c % 2 == 0) && express_grant[c/2]));
+      end
+    end
+    start_ok[CPU_CHANNEL] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stop and park
+  // ---------------------------------------------------------------------------
+  // A busy port whose line cannot drain is stopped while another port
+  // waits: its TX_ENABLE is clear, or the scheduler holds it with no express
+  // frame in hand. So is a busy port that has spent its express budget
+  // during a wait, and a victim that makes room for an express request at
+  // the limit. The port leaves the count once the MAC acknowledges the
+  // stop, which needs a rise of mac_bm_stopped after it was seen low while
+  // the stop was high. A stop rises only while mac_bm_stopped is low, so a
+  // MAC that missed a short release cannot hold an old acknowledgement into
+  // the next stop.
+  logic [NUM_PORTS-1:0] stopped_low_q;
+  logic [NUM_PORTS-1:0] preempt_active_q;
+  logic [NUM_PORTS-1:0] off_cause;
+  logic [NUM_PORTS-1:0] hold_cause;
+  logic [NUM_PORTS-1:0] budget_cause;
+  logic [NUM_PORTS-1:0] stop_keep;
+  logic [NUM_PORTS-1:0] stop_acknowledged;
+  logic [NUM_PORTS-1:0] victim_candidate;
+  logic [NUM_PORTS-1:0] victim_pick;
+  logic                 token_take;
+  logic                 token_done;
+
+  // A victim must cut soon: preemption is active on its port, and its
+  // preemptable FIFO and merge queue hold five words, which carry its line
+  // to the next permitted cut without another read.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      off_cause[p]         = contended && !tx_enable_q[p];
+      hold_cause[p]        = contended && hold_q[p] && express_idle[p] && !job_valid[2*p];
+      budget_cause[p]      = start_wait_q && !express_allow_q[p] && started_q[2*p+1]
+                          && express_idle[p];
+      stop_keep[p]         = port_busy[p]
+                          && (off_cause[p] || hold_cause[p]
+                              || (victim_q[p] && !job_valid[2*p])
+                              || (budget_q[p] && start_wait_q));
+      stop_acknowledged[p] = stop_q[p] && !parked_q[p] && stopped_low_q[p] && mac_bm_stopped[p];
+      victim_candidate[p]  = port_counted[p] && !stop_q[p] && !mac_bm_stopped[p]
+                          && preempt_active_q[p] && !hold_q[p] && mac_bm_pmac_reserve[p]
+                          && started_q[2*p+1] && express_empty[p] && !job_valid[2*p];
+    end
+    token_take  = !token_q && (|express_first_q) && at_limit_q && overlap_room_q
+               && (|victim_candidate);
+    victim_pick = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (victim_candidate[p]) begin
+        victim_pick    = '0;
+        victim_pick[p] = token_take;
+      end
+    end
+    token_done = |(token_owner_q & (release_port | ~express_request));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (token_owner_q[p] && (read_hot[2*p] && !port_busy[p])) begin
+        token_done = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preempt_active_q <= '0;
+      overlap_room_q   <= 1'b0;
+      token_q          <= 1'b0;
+      token_owner_q    <= '0;
+    end else begin
+      preempt_active_q <= mac_bm_preempt_active;
+      overlap_room_q   <= 32'(busy_count) < 32'(regs_rd_frame_limit) + 2;
+      if (token_take) begin
+        token_q       <= 1'b1;
+        token_owner_q <= express_first_q;
+      end else if (token_done) begin
+        token_q       <= 1'b0;
+        token_owner_q <= '0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stop_q[p]        <= 1'b0;
+        parked_q[p]      <= 1'b0;
+        stopped_low_q[p] <= 1'b0;
+        victim_q[p]      <= 1'b0;
+        budget_q[p]      <= 1'b0;
+      end else begin
+        if (parked_q[p]) begin
+          if (release_port[p]) begin
+            stop_q[p]   <= 1'b0;
+            parked_q[p] <= 1'b0;
+            victim_q[p] <= 1'b0;
+            budget_q[p] <= 1'b0;
+          end
+        end else if (stop_q[p]) begin
+          if (!stop_keep[p]) begin
+            stop_q[p]   <= 1'b0;
+            victim_q[p] <= 1'b0;
+            budget_q[p] <= 1'b0;
+          end else if (stop_acknowledged[p]) begin
+            parked_q[p] <= 1'b1;
+          end
+        end else if (port_counted[p] && !mac_bm_stopped[p]
+                     && (off_cause[p] || hold_cause[p] || budget_cause[p] || victim_pick[p])) begin
+          stop_q[p]   <= 1'b1;
+          victim_q[p] <= victim_pick[p];
+          budget_q[p] <= budget_cause[p] && !off_cause[p] && !hold_cause[p] && !victim_pick[p];
+        end
+        stopped_low_q[p] <= stop_q[p] && (stopped_low_q[p] || !mac_bm_stopped[p]);
+      end
+    end
+  end
+
+  assign bm_mac_stop = stop_q;
 
   // ---------------------------------------------------------------------------
   // Service ranks
@@ -669,6 +886,7 @@ module arn_bm_reader
     for (int c = 0; c < NUM_PORT_CHANNELS; c++) begin
       port_start = port_start || (read_hot[c] && !port_busy[c/2]);
     end
+    port_start = port_start || (|release_port);
   end
 
   assign credit_take  = issue_discard || (issue_read && issue_last && issue_multicast);

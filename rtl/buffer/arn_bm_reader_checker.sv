@@ -28,29 +28,80 @@ module arn_bm_reader_checker
   input logic [NUM_CHANNELS-1:0]       eligible,
   input rank_t [2*NUM_PORTS-1:0]       rank,
   input logic                          fill_urgent,
-  input logic [LIMIT_W-1:0]            regs_rd_frame_limit
+  input logic [LIMIT_W-1:0]            regs_rd_frame_limit,
+  input logic [NUM_PORTS-1:0]          mac_bm_tx_enable,
+  input logic [NUM_PORTS-1:0]          mac_bm_stopped,
+  input logic [NUM_PORTS-1:0]          bm_mac_stop,
+  input logic [NUM_PORTS-1:0]          parked_q,
+  input logic [NUM_PORTS-1:0]          victim_q
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---------------------------------------------------------------------------
   // Frame starts against the port limit
   // ---------------------------------------------------------------------------
-  // The reads carry the drain of the busy ports only while no more than the
-  // limit are busy, so a frame in progress is never left without reads by a
-  // frame that starts on another port.
-  logic [31:0] busy_ports;
-  logic        idle_port_start;
+  // The reads carry the drain of the counted ports only while no more than
+  // the limit are counted, so a frame in progress is never left without
+  // reads by a frame that starts on another port. A parked port is busy but
+  // not counted, and its release is a start.
+  logic [31:0]          busy_ports;
+  logic [31:0]          busy_ports_q;
+  logic [LIMIT_W-1:0]   limit_q;
+  logic                 idle_port_start;
+  logic [NUM_PORTS-1:0] port_busy;
+  logic [NUM_PORTS-1:0] parked_before_q;
+  logic [NUM_PORTS-1:0] tx_enable_q;
+  logic [NUM_PORTS-1:0] stop_before_q;
+  logic [NUM_PORTS-1:0] stopped_before_q;
+  logic [NUM_PORTS-1:0] stopped_low_q;
+  logic [NUM_PORTS-1:0] acknowledge_q;
+  logic                 first_read_stopped;
+  logic                 first_read_disabled;
+  logic                 parked_read;
+  logic [31:0]          victims;
 
   always_comb begin
-    busy_ports      = '0;
-    idle_port_start = 1'b0;
+    busy_ports          = '0;
+    idle_port_start     = 1'b0;
+    first_read_stopped  = 1'b0;
+    first_read_disabled = 1'b0;
+    parked_read         = 1'b0;
+    victims             = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic busy;
-      busy       = started_q[2*p] || started_q[2*p+1];
-      busy_ports = busy_ports + 32'(busy);
-      if (!busy && (read_hot[2*p] || read_hot[2*p+1])) begin
+      victims = victims + 32'(victim_q[p] && bm_mac_stop[p] && !parked_q[p]);
+      port_busy[p] = started_q[2*p] || started_q[2*p+1];
+      busy_ports   = busy_ports + 32'(port_busy[p] && !parked_q[p]);
+      if (!port_busy[p] && (read_hot[2*p] || read_hot[2*p+1])) begin
         idle_port_start = 1'b1;
+        if (!tx_enable_q[p]) first_read_disabled = 1'b1;
       end
+      if ((read_hot[2*p] && !started_q[2*p]) || (read_hot[2*p+1] && !started_q[2*p+1])) begin
+        if (bm_mac_stop[p]) first_read_stopped = 1'b1;
+      end
+      if (parked_q[p] && (read_hot[2*p] || read_hot[2*p+1])) parked_read = 1'b1;
+    end
+  end
+
+  // Acknowledgement as the handshake defines it, kept apart from the reader
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_ports_q     <= '0;
+      limit_q          <= '0;
+      parked_before_q  <= '0;
+      tx_enable_q      <= '0;
+      stop_before_q    <= '0;
+      stopped_before_q <= '0;
+      stopped_low_q    <= '0;
+      acknowledge_q    <= '0;
+    end else begin
+      busy_ports_q     <= busy_ports;
+      limit_q          <= regs_rd_frame_limit;
+      parked_before_q  <= parked_q;
+      tx_enable_q      <= mac_bm_tx_enable;
+      stop_before_q    <= bm_mac_stop;
+      stopped_before_q <= mac_bm_stopped;
+      stopped_low_q    <= bm_mac_stop & (stopped_low_q | ~mac_bm_stopped);
+      acknowledge_q    <= bm_mac_stop & stopped_low_q & mac_bm_stopped;
     end
   end
 
@@ -125,11 +176,55 @@ module arn_bm_reader_checker
     fill_urgent |-> fill_share_won)
   else $error("fill share taken by a frame at the pins");
 
+  // Beyond the limit only while victims that make room have not parked,
+  // and by at most two ports
   a_frame_start_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle_port_start |-> busy_ports < 32'(regs_rd_frame_limit))
-  else $error("frame started with %0d ports busy, limit %0d", busy_ports, regs_rd_frame_limit);
+    idle_port_start && victims == 0 |-> busy_ports < 32'(regs_rd_frame_limit))
+  else $error("frame started with %0d ports counted, limit %0d", busy_ports, regs_rd_frame_limit);
+
+  a_count_rise_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_ports > busy_ports_q |-> busy_ports <= 32'(limit_q) + victims
+                                  && busy_ports <= 32'(limit_q) + 2
+                                  && busy_ports <= busy_ports_q + 2)
+  else $error("counted ports rose from %0d to %0d, limit %0d, %0d victims", busy_ports_q,
+              busy_ports, limit_q, victims);
+
+  a_no_first_read_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !first_read_stopped)
+  else $error("first read of a frame on a port whose stop is high");
+
+  a_no_first_read_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !first_read_disabled)
+  else $error("frame started on an idle port whose TX_ENABLE is clear");
+
+  a_parked_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !parked_read)
+  else $error("parked port read");
   /* verilator lint_on SYNCASYNCNET */
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    /* verilator lint_off SYNCASYNCNET */
+    a_park_acknowledged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      parked_q[p] && !parked_before_q[p] |-> acknowledge_q[p])
+    else $error("port %0d left the count without an acknowledgement", p);
+
+    a_parked_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      parked_q[p] |-> bm_mac_stop[p] && port_busy[p])
+    else $error("port %0d parked without its stop or without a frame", p);
+
+    a_stop_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bm_mac_stop[p] && !stop_before_q[p] |-> !stopped_before_q[p])
+    else $error("stop of port %0d rose while its MAC still reported stopped", p);
+    /* verilator lint_on SYNCASYNCNET */
+  end
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     /* verilator lint_off SYNCASYNCNET */

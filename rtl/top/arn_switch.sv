@@ -137,6 +137,9 @@ module arn_switch
   logic        [NUM_PORTS-1:0]               mac_sch_preempt_active;
   logic        [NUM_PORTS-1:0]               mac_sch_pmac_busy;
   logic        [NUM_PORTS-1:0]               mac_bm_pmac_reserve;
+  logic        [NUM_PORTS-1:0]               bm_mac_stop;
+  logic        [NUM_PORTS-1:0]               mac_bm_stopped;
+  logic        [NUM_PORTS-1:0]               mac_bm_tx_enable;
   frame_len_t  [NUM_PORTS-1:0]               mac_sch_pmac_sent;
   pmac_ended_t [NUM_PORTS-1:0]               mac_sch_pmac_ended;
   logic        [NUM_PORTS-1:0][1:0]          mac_sch_add_frag_size;
@@ -225,6 +228,9 @@ module arn_switch
       .mac_sch_add_frag_size  (mac_sch_add_frag_size[p]),
       .mac_sch_pmac_flush     (mac_sch_pmac_flush[p]),
       .mac_bm_pmac_reserve    (mac_bm_pmac_reserve[p]),
+      .bm_mac_stop            (bm_mac_stop[p]),
+      .mac_bm_stopped         (mac_bm_stopped[p]),
+      .mac_bm_tx_enable       (mac_bm_tx_enable[p]),
       .mgmt_mac_req           (mgmt_mac_req[p]),
       .mac_mgmt_rsp           (mac_mgmt_rsp[p])
     );
@@ -360,6 +366,10 @@ module arn_switch
     .mac_bm_pmac_busy     (mac_sch_pmac_busy),
     .mac_bm_pmac_reserve  (mac_bm_pmac_reserve),
     .sch_bm_hold          (sch_mac_hold),
+    .mac_bm_tx_enable     (mac_bm_tx_enable),
+    .mac_bm_preempt_active (mac_sch_preempt_active),
+    .mac_bm_stopped       (mac_bm_stopped),
+    .bm_mac_stop          (bm_mac_stop),
     .edit_bm_tx_write     (edit_bm_tx_write),
     .bm_edit_valid        (bm_edit_valid),
     .bm_edit_word         (bm_edit_word),

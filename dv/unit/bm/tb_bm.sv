@@ -56,6 +56,17 @@ module tb_bm;
   localparam int ORDER_BYTES    = 1500;
   localparam int ORDER_FRAMES   = 24;
   localparam int ORDER_SLACK    = 100;
+  // park cases: PARK_LIMIT ports busy with frames of PARK_BYTES, and the
+  // MAC's stop crosses in STOP_SYNC cycles and its acknowledgement in
+  // STOPPED_SYNC. A start that parking or an express request makes room for
+  // must come within PARK_BOUND or EXPRESS_BOUND cycles of its job.
+  localparam int PARK_LIMIT     = 5;
+  localparam int PARK_BYTES     = 9000;
+  localparam int STOP_SYNC      = 3;
+  localparam int STOPPED_SYNC   = 2;
+  localparam int PARK_BOUND     = 300;
+  localparam int EXPRESS_BOUND  = 150;
+  localparam int TX_OFF_BOUND   = 2000;
   // release engine closed-segment FIFO, held by admission one entry early
   localparam int CLOSED_DEPTH   = 32;
 
@@ -96,7 +107,8 @@ module tb_bm;
     MODE_LOWER,
     MODE_MULTICAST_FULL,
     MODE_LINE_MIX,
-    MODE_START_ORDER
+    MODE_START_ORDER,
+    MODE_PARK
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -125,6 +137,11 @@ module tb_bm;
   logic        [NUM_CHANNELS-1:0]     bm_sch_job_done;
   logic        [NUM_CHANNELS-1:0][5:0] tx_free;
   logic        [NUM_PORTS-1:0]        pmac_busy;
+  logic        [NUM_PORTS-1:0]        pmac_reserve;
+  logic        [NUM_PORTS-1:0]        sch_bm_hold;
+  logic        [NUM_PORTS-1:0]        mac_bm_tx_enable;
+  logic        [NUM_PORTS-1:0]        mac_bm_stopped;
+  logic        [NUM_PORTS-1:0]        bm_mac_stop;
   logic        [NUM_CHANNELS-1:0]     edit_bm_tx_write;
   logic                               bm_edit_valid;
   egress_word_t                       bm_edit_word;
@@ -155,9 +172,12 @@ module tb_bm;
     .bm_sch_job_done   (bm_sch_job_done),
     .tx_free           (tx_free),
     .mac_bm_pmac_busy  (pmac_busy),
-    // no merge queue here, so the reserve is low while a frame is open
-    .mac_bm_pmac_reserve (~pmac_busy),
-    .sch_bm_hold       ('0),
+    .mac_bm_pmac_reserve (pmac_reserve),
+    .sch_bm_hold       (sch_bm_hold),
+    .mac_bm_tx_enable  (mac_bm_tx_enable),
+    .mac_bm_preempt_active ('1),
+    .mac_bm_stopped    (mac_bm_stopped),
+    .bm_mac_stop       (bm_mac_stop),
     .edit_bm_tx_write  (edit_bm_tx_write),
     .bm_edit_valid     (bm_edit_valid),
     .bm_edit_word      (bm_edit_word),
@@ -250,6 +270,14 @@ module tb_bm;
   int          line_cuts;
   bit          mix_preempt;
   bit          order_idle_port;
+
+  // park cases: planned frames, blocked job channels and the MAC's stop
+  int          plan_port[$];
+  int          plan_class[$];
+  int          plan_length[$];
+  bit          job_block [NUM_CHANNELS];
+  bit [STOP_SYNC-1:0]    stop_pipe    [NUM_PORTS];
+  bit [STOPPED_SYNC-1:0] stopped_pipe [NUM_PORTS];
 
   // statistics
   int          words_written;
@@ -417,6 +445,11 @@ module tb_bm;
         frame.dest_mask = ($urandom_range(99) < MIX_BROADCAST) ? ((1 << NUM_DEST) - 1)
                                                               : (1 << $urandom_range(NUM_PORTS - 1));
       end
+      MODE_PARK: begin
+        frame.dest_mask = 1 << plan_port.pop_front();
+        frame.tclass    = plan_class.pop_front();
+        frame.length    = plan_length.pop_front();
+      end
       MODE_START_ORDER: begin
         frame.length    = ORDER_BYTES;
         frame.dest_mask = order_idle_port ? (1 << ORDER_LIMIT) : (1 << (frame.id % ORDER_LIMIT));
@@ -523,6 +556,7 @@ module tb_bm;
       MODE_LOWER:   return channel == 0;
       MODE_LONG:    return (channel % 2 == 0) && (channel / 2 < 4) && (channel < CPU_CHANNEL);
       MODE_OVERLOAD: return (channel % 2 == 0) && (channel < CPU_CHANNEL);
+      MODE_PARK:    return plan_port.size() != 0;
       MODE_DR2: begin
         if (channel == 0) return (step - dr2_last_reserved_step) > 60;
         return 1'b1;
@@ -851,6 +885,7 @@ module tb_bm;
       channel = (start + k) % NUM_CHANNELS;
       if (outstanding[channel] >= 2) continue;
       if (job_channel == -2 || (job_channel >= 0 && channel != job_channel)) continue;
+      if (job_block[channel]) continue;
       if ((mode == MODE_LONG || mode == MODE_OVERLOAD) && (channel % 2 == 1)
           && channel != job_channel) continue;
       port        = port_of_channel(channel);
@@ -866,8 +901,7 @@ module tb_bm;
         copy.edit    = edit_t'({$urandom, $urandom});
         copy.out_words = edited_words(copy.frame.length, copy.edit);
         copy.delta     = edit_delta(copy.edit);
-        if ((mode == MODE_OVERLOAD || mode == MODE_LINE_MIX || mode == MODE_START_ORDER)
-            && !copy.discard) begin
+        if ((mode == MODE_OVERLOAD || line_mode()) && !copy.discard) begin
           line_frames[channel].push_back(copy.out_words);
         end
         channel_jobs[channel].push_back(copy);
@@ -1090,7 +1124,7 @@ module tb_bm;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (mode == MODE_OVERLOAD && c < CPU_CHANNEL) begin
         if (c % 2 == 0) drive_line(c);
-      end else if ((mode == MODE_LINE_MIX || mode == MODE_START_ORDER) && c < CPU_CHANNEL) begin
+      end else if (line_mode() && c < CPU_CHANNEL) begin
         if (c % 2 == 0) drive_port_line(c / 2);
       end else if (occupancy[c] > 0 && $urandom_range(99) < drain_percent[c]) begin
         occupancy[c]--;
@@ -1108,13 +1142,38 @@ module tb_bm;
     // preempted. Where the bench has no such frames, every preemptable
     // channel that drains is taken as busy.
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (mode == MODE_LINE_MIX || mode == MODE_START_ORDER) begin
+      if (line_mode()) begin
         pmac_busy[p] = (line_sending[p] && line_channel[p] == 2 * p + 1) || (line_held[p] > 0);
       end else begin
         pmac_busy[p] = 1'b1;
       end
     end
+
+    // No merge queue here, so the reserve is low while a frame is open,
+    // except in the park cases, whose victims need five words in hand.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pmac_reserve[p] = !pmac_busy[p] || (mode == MODE_PARK && occupancy[2*p+1] >= 5);
+    end
+
+    // The MAC sees the stop STOP_SYNC cycles late and reports stopped once
+    // its line sends no frame, STOPPED_SYNC cycles later. Without a port
+    // line the stop takes effect at once.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit stopped_now;
+      stopped_now       = stop_seen(p) && !(line_mode() && line_sending[p]);
+      stopped_pipe[p]   = {stopped_pipe[p][STOPPED_SYNC-2:0], stopped_now};
+      stop_pipe[p]      = {stop_pipe[p][STOP_SYNC-2:0], bm_mac_stop[p]};
+      mac_bm_stopped[p] = stopped_pipe[p][STOPPED_SYNC-1];
+    end
   endtask
+
+  function automatic bit stop_seen(int port);
+    return stop_pipe[port][STOP_SYNC-1];
+  endfunction
+
+  function automatic bit line_mode();
+    return mode == MODE_LINE_MIX || mode == MODE_START_ORDER || mode == MODE_PARK;
+  endfunction
 
   // A port line starts a frame when its first START_WORDS words, or all of
   // them, are in the FIFO, and then takes a word every LINE_PERIOD cycles. A
@@ -1167,30 +1226,38 @@ module tb_bm;
     int express;
     int pmac;
     int channel;
-    express = 2 * port;
-    pmac    = 2 * port + 1;
+    bit start_off;
+    bit pmac_off;
+    bit express_go;
+    express    = 2 * port;
+    pmac       = 2 * port + 1;
+    start_off  = stop_seen(port) || !mac_bm_tx_enable[port];
+    pmac_off   = start_off || sch_bm_hold[port];
+    express_go = !start_off && line_ready(express);
     if (step < line_next[port]) return;
 
-    // preemption
-    if (mix_preempt && line_sending[port] && line_channel[port] == pmac && line_ready(express)
-        && line_sent[port] >= 2 && line_left[port] >= 2) begin
+    // preemption, and the cut that a stop or a hold asks for
+    if (line_sending[port] && line_channel[port] == pmac && line_sent[port] >= 2
+        && line_left[port] >= 2
+        && ((mix_preempt && express_go) || stop_seen(port) || sch_bm_hold[port])) begin
       line_held[port]    = line_left[port];
       line_sending[port] = 1'b0;
       line_cuts++;
     end
 
-    // next frame
+    // next frame, and a resume with START_WORDS in hand or the rest
     if (!line_sending[port]) begin
-      if (line_held[port] > 0 && !line_ready(express)) begin
+      if (line_held[port] > 0 && !express_go && !pmac_off
+          && (occupancy[pmac] >= START_WORDS || occupancy[pmac] >= line_held[port])) begin
         line_sending[port] = 1'b1;
         line_channel[port] = pmac;
         line_left[port]    = line_held[port];
         line_sent[port]    = 2;
         line_held[port]    = 0;
-      end else if (line_ready(express) && (mix_preempt || line_channel[port] != express
-                                           || !line_ready(pmac))) begin
+      end else if (express_go && (mix_preempt || line_channel[port] != express
+                                  || !line_ready(pmac) || pmac_off)) begin
         line_start(port, express);
-      end else if (line_held[port] == 0 && line_ready(pmac)) begin
+      end else if (line_held[port] == 0 && !pmac_off && line_ready(pmac)) begin
         line_start(port, pmac);
       end else begin
         return;
@@ -1392,6 +1459,7 @@ module tb_bm;
     job_percent = 100;
     for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) drain_percent[c] = 100;
+    for (int c = 0; c < NUM_CHANNELS; c++) job_block[c] = 1'b0;
     fifo_room = '1;
     limit = step + 400_000;
     while (!all_idle()) begin
@@ -1459,6 +1527,7 @@ module tb_bm;
       drain_percent[c] = (c % 3 == 1) ? $urandom_range(10, 2) : $urandom_range(100, 20);
     end
     for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) job_block[c] = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1495,6 +1564,10 @@ module tb_bm;
     mgmt_bm_req      = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) tx_free[c] = 6'(tx_depth(c));
     pmac_busy = '1;
+    pmac_reserve     = '0;
+    sch_bm_hold      = '0;
+    mac_bm_tx_enable = '1;
+    mac_bm_stopped   = '0;
     step          = 0;
     next_frame_id = 0;
     shift_model   = 0;
@@ -1695,6 +1768,14 @@ module tb_bm;
     // an idle port's start while the busy ports chain frames on both channels
     run_start_order();
     check_quiet("start order");
+
+    // ports whose lines cannot drain, and express frames at the limit
+    run_park_hold();
+    check_quiet("park hold");
+    run_park_tx_off();
+    check_quiet("park transmit off");
+    run_park_express();
+    check_quiet("park express");
 
     // port channels of equal room taking turns, run only with +tie_turns as
     // a check of its own
@@ -1993,6 +2074,218 @@ module tb_bm;
     for (int p = 0; p <= ORDER_LIMIT; p++) begin
       if (line_started[p] == 0) fail($sformatf("start order: port %0d started no frame", p));
     end
+    reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ports whose lines cannot drain
+  // ---------------------------------------------------------------------------
+  // FRAME_PORT_LIMIT is PARK_LIMIT and ports 0 to PARK_LIMIT - 1 are busy
+  // with long preemptable frames. Their lines then stop draining, by a hold
+  // or a clear TX_ENABLE, or an express frame needs a start while they are
+  // busy. Frames of the other ports must start within the bounds.
+  task automatic park_setup();
+    mode = MODE_PARK;
+    default_controls();
+    discard_percent = 0;
+    job_percent     = 100;
+    mix_preempt     = 1'b1;
+    reg_write(ADDR_FRAME_PORT_LIMIT, PARK_LIMIT);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line_sending[p] = 1'b0;
+      line_channel[p] = 2 * p + 1;
+      line_held[p]    = 0;
+      line_next[p]    = 0;
+      line_started[p] = 0;
+      job_block[2*p]  = 1'b1;
+    end
+    line_words = 0;
+    line_cuts  = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) closed[q] = 1'b1;
+  endtask
+
+  task automatic plan_frames(int port, int tclass, int length, int count);
+    for (int i = 0; i < count; i++) begin
+      plan_port.push_back(port);
+      plan_class.push_back(tclass);
+      plan_length.push_back(length);
+    end
+  endtask
+
+  // Writes every planned frame and waits until each copy is queued
+  task automatic write_plan(string name, int copies);
+    int queued;
+    writes_on = 1'b1;
+    queued    = 0;
+    while (queued < copies) begin
+      run_steps(100);
+      queued = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) queued += queue_copies[q].size();
+      if (step > WATCHDOG / 2) fail($sformatf("%s: frames never queued", name));
+    end
+    writes_on = 1'b0;
+  endtask
+
+  function automatic int busy_ports();
+    int busy;
+    busy = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy += u_dut.u_reader.started_q[2*p] || u_dut.u_reader.started_q[2*p+1];
+    end
+    return busy;
+  endfunction
+
+  function automatic int parked_ports();
+    int parked;
+    parked = 0;
+    for (int p = 0; p < NUM_PORTS; p++) parked += u_dut.u_reader.parked_q[p];
+    return parked;
+  endfunction
+
+  // Opens a queue and returns the cycles from the job of its next copy to
+  // the first word of that copy, failing beyond the bound
+  task automatic first_word(string name, int port, int tclass, int channel, int bound,
+                            output int cycles);
+    copy_c waiting;
+    int    job_step;
+    int    jobs_before;
+    jobs_before = channel_jobs[channel].size();
+    closed[queue_of(port, tclass)] = 1'b0;
+    job_block[channel]             = 1'b0;
+    waiting  = null;
+    job_step = 0;
+    while (waiting == null) begin
+      run_steps(1);
+      if (channel_jobs[channel].size() > jobs_before) begin
+        waiting  = channel_jobs[channel][$];
+        job_step = step;
+      end
+      if (step > WATCHDOG / 2) fail($sformatf("%s: port %0d never took a job", name, port));
+    end
+    while (waiting.words_seen == 0) begin
+      run_steps(1);
+      if (step - job_step > bound) begin
+        fail($sformatf("%s: the frame of port %0d waited more than %0d cycles", name, port,
+                       bound));
+      end
+    end
+    cycles = step - job_step;
+  endtask
+
+  // Ports 0 to PARK_LIMIT - 1 are held in mid-frame, and port PARK_LIMIT,
+  // idle, takes a frame while they stay held.
+  task automatic run_park_hold();
+    int cycles;
+    park_setup();
+    for (int p = 0; p < PARK_LIMIT; p++) plan_frames(p, 1, PARK_BYTES, 2);
+    plan_frames(PARK_LIMIT, 1, 1500, 1);
+    write_plan("park hold", 2 * PARK_LIMIT + 1);
+    for (int p = 0; p < PARK_LIMIT; p++) closed[queue_of(p, 1)] = 1'b0;
+    run_steps(1000);
+    if (busy_ports() != PARK_LIMIT) fail($sformatf("park hold: %0d ports busy", busy_ports()));
+    for (int p = 0; p < PARK_LIMIT; p++) sch_bm_hold[p] = 1'b1;
+    run_steps(200);
+    first_word("park hold", PARK_LIMIT, 1, 2 * PARK_LIMIT + 1, PARK_BOUND, cycles);
+    if (parked_ports() != PARK_LIMIT) fail($sformatf("park hold: %0d held ports parked", parked_ports()));
+    $display("park hold: the idle port's first word came %0d cycles after its job, bound %0d",
+             cycles, PARK_BOUND);
+    while (channel_jobs[2 * PARK_LIMIT + 1].size() != 0) run_steps(10);
+    sch_bm_hold = '0;
+    drain("park hold");
+    for (int p = 0; p <= PARK_LIMIT; p++) begin
+      if (line_started[p] == 0) fail($sformatf("park hold: port %0d started no frame", p));
+    end
+    reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // TX_ENABLE is cleared on ports 0 to PARK_LIMIT - 1 in mid-frame, with a
+  // second frame behind each. Ports PARK_LIMIT and PARK_LIMIT + 1 then send
+  // three frames each, and port PARK_LIMIT + 2, whose TX_ENABLE was clear
+  // throughout, must not start its frame.
+  task automatic run_park_tx_off();
+    int start_step;
+    int off_port;
+    park_setup();
+    off_port = PARK_LIMIT + 2;
+    for (int p = 0; p < PARK_LIMIT; p++) plan_frames(p, 1, PARK_BYTES, 2);
+    plan_frames(PARK_LIMIT, 1, 1000, 3);
+    plan_frames(PARK_LIMIT + 1, 1, 1000, 3);
+    plan_frames(off_port, 1, 1500, 1);
+    write_plan("park transmit off", 2 * PARK_LIMIT + 7);
+    mac_bm_tx_enable[off_port] = 1'b0;
+    for (int p = 0; p < PARK_LIMIT; p++) closed[queue_of(p, 1)] = 1'b0;
+    run_steps(1000);
+    if (busy_ports() != PARK_LIMIT) fail($sformatf("park transmit off: %0d ports busy", busy_ports()));
+    for (int p = 0; p < PARK_LIMIT; p++) mac_bm_tx_enable[p] = 1'b0;
+    run_steps(200);
+    start_step = step;
+    for (int p = PARK_LIMIT; p <= off_port; p++) closed[queue_of(p, 1)] = 1'b0;
+    while (channel_jobs[2 * PARK_LIMIT + 1].size() != 0 || channel_jobs[2 * PARK_LIMIT + 3].size() != 0
+           || queue_copies[queue_of(PARK_LIMIT, 1)].size() != 0
+           || queue_copies[queue_of(PARK_LIMIT + 1, 1)].size() != 0) begin
+      run_steps(1);
+      if (step - start_step > TX_OFF_BOUND) begin
+        fail($sformatf("park transmit off: enabled ports not done within %0d cycles", TX_OFF_BOUND));
+      end
+    end
+    $display("park transmit off: six frames of the enabled ports read in %0d cycles, bound %0d",
+             step - start_step, TX_OFF_BOUND);
+    if (parked_ports() != PARK_LIMIT) begin
+      fail($sformatf("park transmit off: %0d disabled ports parked", parked_ports()));
+    end
+    if (line_started[off_port] != 0 || channel_jobs[2 * off_port + 1].size() == 0
+        || channel_jobs[2 * off_port + 1][0].words_seen != 0) begin
+      fail("park transmit off: the disabled idle port started its frame");
+    end
+    mac_bm_tx_enable = '1;
+    drain("park transmit off");
+    for (int p = 0; p <= off_port; p++) begin
+      if (line_started[p] == 0) fail($sformatf("park transmit off: port %0d started no frame", p));
+    end
+    reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
+  endtask
+
+  // Port PARK_LIMIT waits at the limit with a long preemptable frame when a
+  // 64-byte express frame for it arrives. Then busy port PARK_LIMIT - 1 sends
+  // a 1,000-byte express frame, which spends its budget, and a 64-byte one
+  // once the first has left its line.
+  task automatic run_park_express();
+    int cycles;
+    int budget_port;
+    int cuts;
+    park_setup();
+    budget_port = PARK_LIMIT - 1;
+    for (int p = 0; p <= PARK_LIMIT; p++) plan_frames(p, 1, PARK_BYTES, 2);
+    plan_frames(PARK_LIMIT, 5, 64, 1);
+    plan_frames(budget_port, 5, 1000, 1);
+    plan_frames(budget_port, 6, 64, 1);
+    write_plan("park express", 2 * PARK_LIMIT + 5);
+    for (int p = 0; p < PARK_LIMIT; p++) closed[queue_of(p, 1)] = 1'b0;
+    run_steps(1000);
+    if (busy_ports() != PARK_LIMIT) fail($sformatf("park express: %0d ports busy", busy_ports()));
+    closed[queue_of(PARK_LIMIT, 1)] = 1'b0;
+    run_steps(200);
+    if (!u_dut.u_reader.wait_q[PARK_LIMIT]) fail("park express: the idle port does not wait");
+
+    first_word("park express", PARK_LIMIT, 5, 2 * PARK_LIMIT, EXPRESS_BOUND, cycles);
+    $display("park express: the waiting port's express frame came %0d cycles after its job, bound %0d",
+             cycles, EXPRESS_BOUND);
+
+    cuts = line_cuts;
+    first_word("park express", budget_port, 5, 2 * budget_port, EXPRESS_BOUND, cycles);
+    while (channel_jobs[2 * budget_port].size() != 0 || occupancy[2 * budget_port] != 0
+           || (line_sending[budget_port] && line_channel[budget_port] == 2 * budget_port)) begin
+      run_steps(1);
+    end
+    run_steps(20);
+    first_word("park express", budget_port, 6, 2 * budget_port, EXPRESS_BOUND, cycles);
+    $display("park express: the express frame after the budget came %0d cycles after its job, bound %0d",
+             cycles, EXPRESS_BOUND);
+    drain("park express");
+    for (int p = 0; p <= PARK_LIMIT; p++) begin
+      if (line_started[p] == 0) fail($sformatf("park express: port %0d started no frame", p));
+    end
+    if (line_cuts == cuts) fail("park express: no preemptable frame was cut");
     reg_write(ADDR_FRAME_PORT_LIMIT, LIMIT_RESET);
   endtask
 
