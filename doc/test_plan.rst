@@ -658,6 +658,41 @@ gate_start_limit    Twelve ports (large build). Every port preempts classes 0 to
                     frame is delivered once and intact. The first and last
                     express start, the lines busy at the opening and the ends
                     past the close are printed for each opening.
+start_limit_hold    Twelve ports (large build) and eight ports (default build).  An opening on an idle port while
+                    Every port but X preempts classes 0 to 3 with verification   FRAME_PORT_LIMIT or more ports hold a suspended
+                    answered by the partner. The default build writes            preemptable frame at the pins.
+                    FRAME_PORT_LIMIT 6 and LATENCY_SPREAD 16,294 ns, the reset
+                    value plus one frame start term for 9,216-byte frames
+                    (Egress Scheduler section 6.2.3), and the large build keeps
+                    its reset values. Every list has base time B and a cycle of
+                    36,000 ns. On X class 5 is closed for 12,000 ns and then
+                    open for 24,000 ns. On the other ports every class is open,
+                    with Set-And-Release-MAC for 12,000 ns and Set-And-Hold-MAC
+                    for 24,000 ns. From B - 6 us each held port, the eleven
+                    others or the six after X, receives six back-to-back
+                    9,212-byte frames of classes 0 to 3 from the port before it,
+                    and X receives one 1,514-byte class 5 frame that completes 3
+                    to 6 us after B. The class 5 frame must start no later than
+                    MIN_LATENCY plus LATENCY_SPREAD plus 3 ns after its opening
+                    (16,406 ns at twelve ports and 16,353 ns at eight, sections
+                    5.7 and 6.2) and end before its close. Every held frame is
+                    delivered once and intact, TX_UNDERRUNS stays 0 on every
+                    port, and at least FRAME_PORT_LIMIT held ports keep a frame
+                    suspended from the hold to the release.
+start_limit_tx_off  Twelve ports (large build) in the reset configuration.       Frame starts on two idle ports while ten ports
+                    CONTROL is written 0x1 on every port but A and B, and each   hold queued frames behind a clear TX_ENABLE.
+                    of those ten ports then receives one 9,212-byte frame from
+                    another of them. 12 us later A and B send each other ten
+                    1,000-byte frames each, one every 4 us. Every such frame
+                    must reach its pins within MIN_LATENCY plus LATENCY_SPREAD
+                    (16,403 ns, Egress Scheduler section 6.2) of its selection,
+                    which is taken two core cycles before the edge at which its
+                    dequeue request rises (section 6.2.1, recorded by
+                    arn_tb_request_tap). A frame not at its pins 4 us after that
+                    bound for the last one counts as missing. No frame may leave
+                    a port with TX_ENABLE clear (Port MAC section 4). CONTROL is
+                    then written 0x3, and each queued frame must leave whole,
+                    with TX_UNDERRUNS 0 on every port.
 =================== ============================================================ ===============================================
 
 Each of the limits tests (pool_last_cells to gate_close_load) reads one
