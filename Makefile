@@ -260,6 +260,7 @@ TOP_TEST_PACKAGES += arn_tb_read_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_fifo_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_residence_tests_pkg
 TOP_TEST_PACKAGES += arn_tb_start_tests_pkg
+TOP_TEST_PACKAGES += arn_tb_order_tests_pkg
 TOP_VERILATOR     := $(filter-out --binary,$(VERILATOR_RUN)) --cc --exe --main --timing $(ALIAS_LIMITS)
 
 top-build-%:

@@ -31,6 +31,19 @@ listed in the following table.
        latency (1,473 ns) give 90.9 to 91.3% on the same ports, so the
        floor cannot be met with this stimulus by any design (``make
        top-large.port_scaling``, with the capture files of the run).
+   * - ``top-large-residence_start_order``
+     - An express frame to a port with a preemptable frame on its line waits
+       once its port's express frames have been charged 512 bytes during a
+       wait, and an express frame to a port that is between preemptable
+       frames waits in the start order (Arnhem-TSN Buffer Manager, section
+       5.2). Both miss the express residence target. With seeds 1 to 4 the
+       64-byte frames that follow a 1,000-byte express frame with a
+       preemptable frame on E's line took up to 5,799.6 and 1,953.2 ns
+       (seed 1) and 1,236.8 ns (seed 4), and at most 180.7 ns with seeds 2
+       and 3. One express frame a seed arrived while E's line was between
+       preemptable frames and took 1,902.0, 2,335.7, 3,800.9 and 1,806.3 ns.
+       Every other express frame took at most 238.4 ns, and every long
+       frame was delivered whole.
    * - ``top-large-port_overload``
      - The write path shares evenly (``make top-large.port_overload``, with
        a count of the arbiter's grants bound in a build of the same RTL). At

@@ -206,6 +206,7 @@ module arn_tb_top;
     if (test == null) test = arn_tb_fifo_tests_pkg::create_fifo_test(name, env);
     if (test == null) test = arn_tb_residence_tests_pkg::create_residence_test(name, env);
     if (test == null) test = arn_tb_start_tests_pkg::create_start_test(name, env);
+    if (test == null) test = arn_tb_order_tests_pkg::create_order_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     env.start();
     test.run();

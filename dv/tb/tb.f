@@ -33,6 +33,7 @@ dv/tb/arn_tb_read_tests_pkg.sv
 dv/tb/arn_tb_fifo_tests_pkg.sv
 dv/tb/arn_tb_residence_tests_pkg.sv
 dv/tb/arn_tb_start_tests_pkg.sv
+dv/tb/arn_tb_order_tests_pkg.sv
 dv/tb/arn_tb_cover.sv
 dv/tb/arn_tb_cover_dpi.cpp
 dv/tb/arn_tb_top.sv
