@@ -195,9 +195,14 @@ whether its preemptable FIFO and queue hold five words or more together
 (``mac_bm_pmac_reserve``, high also while no preemptable frame is open), and
 a preemptable line that does is never urgent, while one that does not is
 taken to be at the pins before the progress report shows it. The
-scheduler's hold to the MAC also goes to the reader (``sch_bm_hold``),
-because a held preemptable frame keeps its port busy without draining and
-the reader's start order must not hold back that port's express frames.
+scheduler's hold to the MAC also goes to the reader (``sch_bm_hold``), and
+each MAC reports its TX_ENABLE (``mac_bm_tx_enable``) and whether preemption
+is active. While a frame start waits at the frame start limit, the reader
+stops a busy port whose line cannot drain with ``bm_mac_stop``, and the port
+leaves the count once its MAC answers with ``mac_bm_stopped``, which it
+raises only while its line sends nothing from the transmit FIFOs. The same
+stop cuts the preemptable frame of a victim when an express frame must start
+at the limit.
 The editor is a fixed-latency pipeline and writes each output word into the channel's FIFO
 with ``edit_mac_valid`` (or ``edit_mgmt_cpu_valid``) on the shared
 ``edit_tx_word`` bus, and reports each write on ``edit_bm_tx_write``. An edit

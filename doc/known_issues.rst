@@ -509,9 +509,10 @@ not fixed.
 ---------------------------
 
 * Above ten ports the reader holds a frame start on an idle port while
-  ``FRAME_PORT_LIMIT`` ports are busy. The busy count is registered, so
-  the cycle after such a start admits no other one in every build, and a
-  frame held at the pins by a closed gate keeps its port busy. The unit
+  ``FRAME_PORT_LIMIT`` ports are counted. The count is registered, so the
+  cycle after such a start admits no other one in every build, and a frame
+  held at the pins by a closed gate keeps its port counted until another
+  port waits and the reader parks it. The unit
   phases ``overload`` and ``start order`` run on the eight-port build with
   a scaled line and a lowered limit.
 * At ten busy ports the bound leaves 0.038 of the reader cycles, one in 26,
@@ -576,28 +577,6 @@ not fixed.
   against its port budget, not as one path.
 * A frame that arrives with an R-tag keeps its received number and is never
   renumbered by a sequence generator.
-* While a port waits for a frame start, a busy port starts express frames
-  only within its budget of 512 bytes (Arnhem-TSN Buffer Manager, section
-  5.2). An express frame of a port busy with a preemptable frame that finds
-  the budget spent waits until its port is idle or no port waits, so the
-  express residence target does not hold for it. One express frame of 458
-  bytes or more spends the budget, so a 64-byte express frame that follows
-  a 1,518-byte one to a port busy with a 9,216-byte preemptable frame can
-  wait for several microseconds. Only builds in which more ports than
-  ``FRAME_PORT_LIMIT`` have frames reach this, which at reset are the
-  eleven- and twelve-port builds. No test sends express frames of more
-  than the budget to a busy port during a wait.
-* A preemptable frame suspended by the guard hold or the list hold is not
-  drained and keeps its port busy until its class opens again, which the
-  gate list sets and the bound of Egress Scheduler section 6.2.2 does not
-  count. A port whose ``TX_ENABLE`` is clear with a frame started in the
-  reader stays busy in the same way until it is set again. While
-  ``FRAME_PORT_LIMIT`` ports hold such frames, a frame start on an idle
-  port waits for the hold, so it can start after the close of its gate.
-  The express frames of a held port start without the budget, so they are
-  not kept from their window, but a port whose ``TX_ENABLE`` is clear has
-  no such exception. No test holds ten ports' preemptable frames while
-  another port waits.
 * The frame start bound of Arnhem-TSN Egress Scheduler, section 6.2.2,
   counts the 41 words of frames read in full before a wait as 1,360 bytes on
   the line, the overhead of two frames included. The same words can hold 18
@@ -605,19 +584,39 @@ not fixed.
   their FCS, preamble and gap, so with short frames queued ahead the wait
   can exceed the bound, and the LATENCY_SPREAD derived from it, by up to
   205 ns. This is derived and not run.
-* An express frame to a port whose preemptable frame is read in full but
-  still on its line is a start on an idle port, so while a start waits it
-  waits in the start order behind the older waiting ports and can miss the
-  express residence target (derived). ``make
-  top-large.residence_start_wait`` passes at seeds 1, 3, 6 and 7, with a
-  worst residence of 360.5 ns at seed 3. Counting such a port as busy would let its
-  express frame start, but the port's reads can then exceed
-  ``FRAME_PORT_LIMIT`` lines, because the progress report rises after a
-  short frame has been read and other ports may have started meanwhile.
-* The reader's bound checker asserts the frame start limit but not the
-  start order, the waits or the express budget, because the bind of the
-  checker gives it no view of them. The unit phase ``start order`` checks
+* The reader's bound checker asserts the frame start limit and the stop
+  handshake but not the start order, the waits, the express budget or the
+  choice of victims. The unit phase ``start order`` checks
   their effect on the wait.
+* A park adds up to 152.4 ns to a frame start wait beyond the bound of
+  Arnhem-TSN Egress Scheduler, section 6.2.2, when its cause (a hold, a
+  clear TX_ENABLE or a spent express budget) comes less than that time
+  before the port's frame would have been read in full. The reset values of
+  LATENCY_SPREAD do not include it. This is derived and not run.
+* An express request that takes the token at the limit replaces its victim
+  in the count, and its port can stay counted longer than the victim would
+  have, so express frames of idle or parked ports during a wait can extend
+  the wait beyond the bound of Egress Scheduler section 6.2.2. This is
+  derived and not run.
+* An express request at the limit finds no victim while every counted port
+  has express work, a hold, fewer than five words in its preemptable FIFO
+  and merge queue or no active preemption. It then waits in the start order
+  and misses the express residence target, by up to the rest of a frame of
+  another port. A victim on a port whose preemption has just been disabled
+  is not cut and ends its frame first. This is derived and not run.
+* At an addFragSize above 0 a victim's run to its next permitted cut is up
+  to 507 bytes, so each of up to two victims can need up to 11 reads beyond
+  the ten lines that the service bound of Buffer Manager section 5.1 covers.
+  This is derived and not run.
+* Every express request at the limit stops a new victim, whose preemptable
+  frame is cut once more, so a stream of short express frames to an idle
+  port at the limit costs the victims a cut each.
+* A port that the reader has parked resumes only through the start order,
+  so the release path of 25.6 ns (Egress Scheduler, section 6.2.1) does not
+  hold for it, and ``+sch_latency`` can report such a resume. When the
+  holds of more ports than ``FRAME_PORT_LIMIT`` end together while a start
+  waits, the ports beyond the limit resume as places open, in port order
+  for releases asked in the same cycle.
 * ``flood_limit_low`` checks only that every port sends four copies by the
   end of the flood, not how long a start waits at a limit of 1.
 
@@ -719,10 +718,6 @@ not fixed.
   gate window of those builds therefore loses about 16.4 us, and a shorter window carries no frame until software lowers the
   spread for the longest frame its ports send, to 4,044 ns at twelve ports
   for frames of up to 1,518 bytes. The wait itself is not shortened.
-* The scheduler latency probe of the top-level testbench bounds the frame
-  start wait in the eleven- and twelve-port builds by the read of one frame
-  of 9,216 bytes (7,168 ns), which is below the bound of Egress Scheduler
-  section 6.2.2, so there it can report a start that the bound allows.
 * Section 6.2.2 of Arnhem-TSN Egress Scheduler counts four reads a start
   and leaves out the reads of busy lines. When class 5 opens on all eight
   ports behind preemptable frames (``make top-default.gate_start_burst``,

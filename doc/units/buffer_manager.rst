@@ -442,7 +442,8 @@ eligible in a cycle when all of the following hold:
 * ``pending + e + 1 < tx_free`` held for the channel in the previous cycle, with ``tx_free`` registered,
 * the cycle is not the idle cycle described below,
 * for the last cell of a multicast copy, or for a discard, a release credit is free,
-* for the first cell of a frame on a port channel, the start rules of sections 5.1 and 5.2 let it start.
+* for the first cell of a frame on a port channel, the start rules of sections 5.1 and 5.2 let it start,
+* for a port channel, its port is not parked (section 5.3).
 
 ``tx_free`` is registered at the input, and ``pending`` counts the words that
 the editor owes the channel for the cells already read and has not yet
@@ -557,18 +558,20 @@ the job arrives.
 -----------------
 
 A port is busy while one of its two channels has a frame in progress in the
-reader, from the read of its first cell to the read of its last. The first
-cell of a frame on a port that is not busy is read only while a frame start
-is open. The start is open in a cycle when fewer than ``FRAME_PORT_LIMIT``
-ports were busy in the previous cycle and no frame started on an idle port
-in that cycle. A port that is already busy starts the frame of its other
-channel without an open start, because both channels share one line, but
-only as section 5.2 allows while another port waits.
-``FRAME_PORT_LIMIT`` is 10 at reset and never more, because a larger value
-written is stored as 10 (section 8), so at most ten ports are busy in any
-build.
+reader, from the read of its first cell to the read of its last. A busy port
+is counted unless it is parked (section 5.3), because the line of a parked
+port sends nothing and its channels are not read. The first cell of a frame
+on a port that is not busy is read, and a parked port is released, only
+while a frame start is open. The start is open in a cycle when fewer than
+``FRAME_PORT_LIMIT`` ports were counted in the previous cycle and no frame
+started on an idle port and no parked port was released in that cycle. A
+port that is already counted starts the frame of its other channel without
+an open start, because both channels share one line, but only as section
+5.2 allows while another port waits. ``FRAME_PORT_LIMIT`` is 10 at reset
+and never more, because a larger value written is stored as 10 (section 8),
+so at most ten ports are counted in any build.
 
-Only a busy port has a frame at the pins that still needs reads, and its
+Only a counted port has a frame at the pins that still needs reads, and its
 line drains at most one word in 11.52 cycles at 10 Gb/s. The MAC starts a
 frame, and resumes a preempted one, only with at least four of its words in
 hand or with its last word, whatever ``TX_THRESHOLD`` holds (Port MAC,
@@ -591,11 +594,12 @@ CPU share                                        0.031
 Fill share, with the idle cycle after it         0.063
 ================================================ ========================
 
-The sums are given in the following table. Eleven and twelve busy ports
+The sums are given in the following table. Eleven and twelve counted ports
 cannot occur, and they show why the limit stops at ten.
 
 =========== ====================== ======================================
-Busy ports  Reader cycles a cycle  Cycles left for bank conflicts
+Counted     Reader cycles a cycle  Cycles left for bank conflicts
+ports
 =========== ====================== ======================================
 8           0.788                  0.212
 10          0.962                  0.038
@@ -629,13 +633,24 @@ it takes up to 9 reads ahead of the other urgent frames. A frame that waits
 to start is not at the pins and takes none. A frame that is preempted does
 not drain and leaves the urgent and short ranks once it holds 8 words.
 
+An express request at the limit starts beside the victim that it stops
+(section 5.2), so up to two ports beyond the limit are counted, each until
+its victim is parked, which takes at most 152.4 ns at an addFragSize of 0
+(section 5.3). A victim is chosen only with five words in its FIFO and merge
+queue, which carry its line for 128 ns, and its run to the next permitted
+cut is at most 127 bytes, four words. Its line therefore needs no read until
+it is cut, and the express frame beside it takes its reads as any start, so
+the reads still carry ten draining lines. At a larger addFragSize the run to
+the cut is up to 507 bytes, and a victim can need up to 11 reads more.
+
 Within this budget and cover, overload delays the start of the next frames
 and the queues behind them, and a frame in progress is kept fed. The queues then fill and
 admission refuses copies at ingress as with any other overload. The bound
-checker asserts that no frame starts on an idle port while the limit is
-reached, and that no port channel is read while one of a higher rank is
-eligible, except for the pick of the fill share, which goes to a start or
-a fill.
+checker asserts that no frame starts on an idle port and no parked port is
+released while the limit is reached, that the count rises by at most one a
+cycle and never above the limit, and that no port channel is read while one
+of a higher rank is eligible, except for the pick of the fill share, which
+goes to a start or a fill.
 
 The unit test lets eight port lines take a word every 6 cycles with the
 limit at 5, which asks for 1.33 reads a cycle, and checks that no line runs
@@ -681,43 +696,59 @@ bytes by one, such as 69 bytes. Up to ten ports every size runs at line rate.
 5.2 Start order
 ---------------
 
-An idle port requests a start while one of its channels holds a job that
-is not a discard and passes the room test. A request waits when it is made,
-or still held, in a cycle in which ``FRAME_PORT_LIMIT`` ports are busy, and
-it stops waiting when the port starts a frame or withdraws the request.
-Waiting ports start in the order in which their requests were made, and
-requests of the same cycle in port order. While any port waits, only the
-oldest waiting port may take an open start, and the other idle ports do not
-start. The waits and the order are registered, so they follow a start or a
-new request one cycle late.
+An idle port requests a start while its TX_ENABLE is set
+(``mac_bm_tx_enable``) and one of its channels holds a job that is not a
+discard and passes the room test. An idle port whose TX_ENABLE is clear
+requests none, because its line would not drain the frame, and its jobs stay
+in the job FIFOs until TX_ENABLE is set. A parked port requests its release
+as section 5.3 gives. A request waits when it is made, or still held, in a
+cycle in which ``FRAME_PORT_LIMIT`` ports are counted, and a release request
+always waits. It stops waiting when the port starts a frame, is released or
+withdraws the request. Waiting ports start in the order in which their
+requests were made, and requests of the same cycle in port order. While any
+port waits, only the oldest waiting port may take an open start, and the
+other idle ports do not start. The waits and the order are registered, so
+they follow a start or a new request one cycle late.
 
-While any port waits, a busy port starts no preemptable frame, and it starts
-an express frame only while its express budget is left. During a wait every
-express frame of a busy port that is in progress is charged once, with its
-stored length and 58 bytes (``WAIT_CHARGE_BYTES``) for its FCS, up to 10
+An idle or parked port makes an express request while its TX_ENABLE is set
+and its express channel holds a job that passes the room test. An idle port
+makes one only while its preemptable channel is in use, with a frame in
+progress, a job, words in its FIFO or ``mac_bm_pmac_busy`` high. A port that
+sends no preemptable frames therefore never makes one, and the limit holds
+for all of its frames. Express requests are served in the order in which
+they were made, and requests of the same cycle in port order. While the
+limit is reached, the oldest express request takes the reader's token
+together with the stop of a victim and starts at once, its first read on an
+idle port or its release on a parked one. The victim is the counted port of
+lowest index whose preemption is active (``mac_bm_preempt_active``, the
+MAC's ``mac_sch_preempt_active``), which has a preemptable frame in
+progress, five words in its FIFO and merge queue (``mac_bm_pmac_reserve``),
+no hold, no express frame in progress or in its FIFO and no express job. The
+victim is parked when the MAC has cut its frame and then waits in the start
+order for its release. The token serves one request at a time, and it is
+taken only while fewer than ``FRAME_PORT_LIMIT + 2`` ports are counted, so
+at most two ports beyond the limit drain beside their victims (section
+5.1). Below the limit an express request starts as any request. Where no
+port can be a victim, an express request waits in the start order as a
+frame start does.
+
+While any port waits, a counted port starts no preemptable frame, and it
+starts an express frame only while its express budget is left. During a wait
+every express frame of a busy port that is in progress is charged once, with
+its stored length and 58 bytes (``WAIT_CHARGE_BYTES``) for its FCS, up to 10
 bytes that an edit adds, its preamble and gap, and the check word, gap and
-resume preamble of the cut it makes in a preemptable frame. An express
-frame may start while the charges of its port are below 512 bytes
-(``EXPRESS_WAIT_BYTES``). The charges are cleared while the port is idle and
-while no port waits. The bound of the wait that follows is derived in
-Arnhem-TSN Egress Scheduler, section 6.2.2.
-
-A port whose scheduler holds its preemptable frames (``sch_bm_hold``, the
-hold of Arnhem-TSN Egress Scheduler, section 7) starts express frames
-without the budget. Its preemptable frame cannot end while the hold lasts,
-so a budget would only keep its express frames from their window, and the
-wait of another port is then bounded by the hold and not by section 6.2.2
-of that document.
-
-An express frame on a port that is busy with a preemptable frame therefore
-starts without waiting unless a port waits, its port is not held, and
-express frames of its own port have already been charged 512 bytes or more
-during that wait, as one frame of 458 bytes or more, or five of 64 bytes,
-do. It then waits until
-its port is idle, which takes at most the rest of the preemptable frame, or
-until no port waits, and it then starts as any frame of an idle port. With
-no more than ``FRAME_PORT_LIMIT`` ports that have frames, which covers every
-build of up to ten ports at reset, no port waits.
+resume preamble of the cut it makes in a preemptable frame. An express frame
+may start while the charges of its port are below 512 bytes
+(``EXPRESS_WAIT_BYTES``). The charges are cleared while the port is idle,
+while no port waits and when a parked port is released. A port with a
+preemptable frame in progress whose charges reach the budget is stopped once
+its last express frame is on the line, and it is parked when that frame has
+ended, so its later express frames are express requests of a parked port.
+The budget applies also while the scheduler holds the port
+(``sch_bm_hold``). The bound of the wait that follows is derived in
+Arnhem-TSN Egress Scheduler, section 6.2.2. With no more than
+``FRAME_PORT_LIMIT`` ports that have frames, which covers every build of up
+to ten ports at reset, no port waits.
 
 The unit test holds the limit at 5 and keeps frames of 1,500 bytes on both
 channels of ports 0 to 4, whose lines take a word every 8 cycles and let
@@ -725,10 +756,100 @@ express frames preempt, so that every one of them has its next frame ready
 whenever one ends. Port 5, which is idle, then takes one frame. Its first
 word must be read within the line time of two frames of 48 words and their
 gaps and of the 512 bytes of the express budget, plus 100 cycles for the
-reads and the registered counts, 1,012 cycles in all. The word came 643
-cycles after the job with seeds 1, 2 and 3 (``make unit-bm``, phase ``start
-order``). The reader without the start order took 7,414 cycles with seed 1,
-when the busy ports ran out of frames, and failed the phase.
+reads and the registered counts, 1,012 cycles in all. The word came 380
+cycles after the job (``make unit-bm``, phase ``start order``).
+
+5.3 Stop and park
+-----------------
+
+The reader stops a port with ``bm_mac_stop``, from a flop. The MAC then
+starts and resumes no frame, and it cuts a preemptable frame on the line at
+its next permitted cut, or lets it end where it has none, as it does for the
+scheduler's hold. It raises ``mac_bm_stopped`` once its line carries nothing
+from its transmit FIFOs, and it sends nothing from them until it sees the
+stop low (Arnhem-TSN Port MAC). The reader takes a stop as acknowledged only
+by a rise of ``mac_bm_stopped`` after it saw the signal low while the stop
+was high. It raises a stop only while ``mac_bm_stopped`` is low, so that the
+acknowledgement of an earlier stop is never taken for a new one. A port
+whose stop is acknowledged is parked. It stays busy but is not counted, none
+of its channels is read except for a discard, and no frame starts on it.
+Until then the port is counted, and no frame starts on it either.
+
+A busy port is stopped for one of the causes in the following table. A hold
+or a clear TX_ENABLE stops a port only while another port that is not parked
+waits, so that a hold without contention resumes at the MAC as section 6.2.1
+of Arnhem-TSN Egress Scheduler gives. A stop that is not yet acknowledged is
+withdrawn when its cause ends or when the port's last frame in progress has
+been read in full, and the port then stays counted.
+
+================= =========================================== ====================== ==========================
+Cause             Stop raised while                           Withdrawn when         Release requested when
+================= =========================================== ====================== ==========================
+Transmit disabled a port waits and TX_ENABLE is clear         TX_ENABLE is set, or   TX_ENABLE is set
+                                                              no port waits
+Hold              a port waits, ``sch_bm_hold`` is high, and  the hold ends, an      the hold has ended, an
+                  the express channel has no job and no frame express job arrives,   express job is ready, or
+                  that is in progress or has not reached the  or no port waits       no port that is not
+                  line                                                               parked waits
+Express budget    section 5.2                                 no port waits          at once
+Victim            section 5.2                                 an express job arrives at once
+================= =========================================== ====================== ==========================
+
+A release takes an open start in the start order, or the token of an express
+request (section 5.2). In that cycle the reader lowers ``bm_mac_stop`` and
+counts the port again, and the port is read from the next cycle as any
+counted port. The MAC resumes a preemptable frame only with four of its
+words or its last word in hand (Arnhem-TSN Port MAC, section 3.5.3), so a
+resumed frame that holds fewer waits for its reads as a frame start does.
+
+The time from a cause to the park, and to the start that the park opens, is
+derived in the following table for an addFragSize of 0. Each further step of
+addFragSize adds 102.4 ns, because the run of a preemptable frame to its
+next permitted cut grows by 128 bytes (Arnhem-TSN Egress Scheduler, section
+7.1).
+
+====================================================== ==========
+Step                                                   Time
+====================================================== ==========
+Cause registered and stop flop, 2 core cycles          4.4 ns
+Stop synchronizer and decision, 3 XGMII cycles         19.2 ns
+Run to the next permitted cut or the frame end, with   111.2 ns
+the check word or FCS, 127 bytes
+Stopped flop, 1 XGMII cycle                            6.4 ns
+Stopped synchronizer and its phase, 3 core cycles      6.7 ns
+Park and the open start, 2 core cycles                 4.4 ns
+Total                                                  152.4 ns
+====================================================== ==========
+
+The bound checker asserts that a port is parked only after an
+acknowledgement as defined above, that a parked port has its stop high and
+a frame in progress, that a stop rises only while ``mac_bm_stopped`` is low,
+that no frame starts on a port whose stop is high or on an idle port whose
+TX_ENABLE is clear, that no channel of a parked port is read, and that the
+count rises above the limit only while victims are not yet parked, and then
+by at most two.
+
+The unit test models the MAC's side of the handshake with a stop that
+crosses in 3 cycles and an acknowledgement that crosses in 2, on port lines
+that take a word every 8 cycles. The limit is 5, and ports 0 to 4 are busy
+with frames of 9,000 bytes. The results are given in the following table,
+for ``make unit-bm``. On a copy of the tree with the reader before the stop,
+``park hold`` and both cases of ``park express`` failed at their bounds, and
+``park transmit off`` did so once the TX_ENABLE assertion was taken out.
+
+=================== ================================================ ======== ==========
+Phase               Frame timed from its job to its first word       Bound    Measured
+=================== ================================================ ======== ==========
+``park hold``       1,500 bytes on idle port 5 while ports 0 to 4    300      11 cycles
+                    are held
+``park transmit     three frames of 1,000 bytes on each of ports 5   2,000    672 cycles
+off``               and 6, timed to the last read, while TX_ENABLE
+                    is clear on ports 0 to 4 and on idle port 7
+``park express``    64-byte express frame on port 5, which waits     150      6 cycles
+                    with a preemptable frame
+``park express``    64-byte express frame on port 4 after a          150      7 cycles
+                    1,000-byte one has spent its budget
+=================== ================================================ ======== ==========
 
 6 Initialisation
 ================
@@ -753,7 +874,7 @@ Write and read on one data bank                       Never issued together. The
 Write and release read on one link RAM bank           The write proceeds, and the engine frees a chain in another bank or a last cell, which needs no read.
 Pop and pushes on one free stack                      All take effect in the same cycle.
 Reader free and release frees                         The reader's free takes stack port 0, and a second release free uses it only when the reader has none.
-Frame start on an idle port and the frame port limit  The start waits until a busy port reads its last cell. Frames on busy ports go on.
+Frame start on an idle port and the frame port limit  The start waits until a counted port reads its last cell or is parked. Frames on counted ports go on, and an express request stops a victim and takes the start of its park.
 Two frames to one queue in consecutive cycles         The second decision sees the queue charges of the first. The first frame's shared bound is held back from ``F`` and ``FD`` until the pool sums include it.
 Admission and a copy leaving one queue                The decision uses the counts before the leave, and both apply in the same cycle.
 Count set and decrement on one count bank             The set proceeds. The decrement's write-back is held, or its read waits in the decrement FIFO.

@@ -547,7 +547,11 @@ four words of its frame, or its last word, are in hand (Port MAC, section
 3.5.3). After an express mPacket the queue of a suspended frame is full, so
 the release path holds for it. A frame suspended by hold alone right after a
 cut can hold fewer words, and its resume then also waits for the reader to
-refill its channel, which the release path does not bound.
+refill its channel, which the release path does not bound. So does a port
+that the reader has parked because another port waits for a frame start
+(Buffer Manager, section 5.3). It resumes only once the reader releases it
+in its start order, so its release path adds that wait, which section 6.2.2
+bounds, and the stop synchronizer.
 
 6.2.2 Arbitration
 ^^^^^^^^^^^^^^^^^
@@ -577,37 +581,48 @@ the reads fall behind the busy lines, and each takes at most one cycle in
 11.52 for every such line (Buffer Manager, section 5.1).
 
 A frame start on an idle port also waits while ``FRAME_PORT_LIMIT`` other
-ports are busy. At the reset limit of 10 this can happen only in builds of
-eleven ports or more. Waiting ports start in the order of their requests,
-and while one waits a busy port starts no preemptable frame and starts
-express frames only within a budget of 512 bytes (Buffer Manager, section
-5.2). A port that is busy when the wait begins is therefore idle again once
-its line has sent, in this order, the words of frames read in full before
-the wait that are still in its transmit FIFOs and MAC merge queue, the
-express frames that are in progress or start during the wait, and the rest
-of its preemptable frame. The first are at most 41 words (16 in the express
-FIFO, 16 in the preemptable FIFO and 9 in the queue), 1,360 bytes with the
-24 bytes of FCS, preamble and gaps of each of the two frames. For frames of
-``L`` bytes the express frames take less than ``(512 + L + 44) x 0.8`` ns,
-because each one takes its length and 44 bytes for its preamble and gap and
-the check word, gap and resume preamble of the cut, and the last one starts
-below the budget. The last cell of the preemptable frame is read
+ports are counted (Buffer Manager, section 5.1). At the reset limit of 10
+this can happen only in builds of eleven ports or more. Waiting ports, among
+them parked ports that ask for their release, start in the order of their
+requests, and while one waits a counted port starts no preemptable frame and
+starts express frames only within a budget of 512 bytes (Buffer Manager,
+section 5.2). A port that is counted when the wait begins leaves the count
+in one of two ways. It is idle again once its line has sent, in this order,
+the words of frames read in full before the wait that are still in its
+transmit FIFOs and MAC merge queue, the express frames that are in progress
+or start during the wait, and the rest of its preemptable frame. Or the
+reader parks it, at most 152.4 ns after a hold, a clear TX_ENABLE or the
+spent budget (Buffer Manager, section 5.3), so a line that cannot drain ends
+the port's part of the wait. The first are at most 41 words (16 in the
+express FIFO, 16 in the preemptable FIFO and 9 in the queue), 1,360 bytes
+with the 24 bytes of FCS, preamble and gaps of each of the two frames. For
+frames of ``L`` bytes the express frames take less than ``(512 + L + 44) x
+0.8`` ns, because each one takes its length and 44 bytes for its preamble
+and gap and the check word, gap and resume preamble of the cut, and the last
+one starts below the budget. The last cell of the preemptable frame is read
 ``(ceil((L - 4) / 32) - 8) x 25.6`` ns after the line is free for it. The
-registered busy count opens the start 2 cycles after that read, and the
-order, registered from the waits of the cycle before, passes to the next
-waiting port 3 cycles after a start, so a second start can follow 5 cycles
-after the read. The same holds for a port that has no preemptable frame in
-progress. In a twelve-port build at most one waiting port is ahead, and the
-ten ports that are busy when the wait begins all become idle within this
-time, so the first two of them give both starts. The wait is therefore at
-most
+registered count opens the start 2 cycles after that read, and the order,
+registered from the waits of the cycle before, passes to the next waiting
+port 3 cycles after a start, so a second start can follow 5 cycles after the
+read. The same holds for a port that has no preemptable frame in progress.
+In a twelve-port build at most one waiting port is ahead, because two ports
+are not counted while the limit is reached, and the ten ports that are
+counted when the wait begins all leave within this time, so the first two
+of them give both starts. The wait is therefore at most
 
 ``(1,360 + 512 + L + 44) x 0.8 + (ceil((L - 4) / 32) - 8) x 25.6`` ns plus 5 cycles,
 
 which is 16,084.7 ns for frames of 9,216 bytes and 3,782.3 ns for frames of
 1,518 bytes. With ``FRAME_PORT_LIMIT`` at ``n`` below ``NUM_PORTS``, a start
-waits for at most ``ceil((NUM_PORTS - n) / n)`` such terms. A run of bank
-conflicts longer than one cycle a read is not bounded here.
+waits for at most ``ceil((NUM_PORTS - n) / n)`` such terms. An express
+request of an idle or parked port at the limit starts at once beside a
+victim (Buffer Manager, section 5.2) and adds no wait, and where no port can
+be a victim it waits as a frame start. The bound leaves out a park whose
+cause comes less than 152.4 ns before the port's frame would have been read
+in full, which can add up to that time, and the express requests that take a
+token during the wait, whose ports can stay counted longer than their
+victims would have. A run of bank conflicts longer than one cycle a read is
+not bounded here.
 
 6.2.3 Register values
 ^^^^^^^^^^^^^^^^^^^^^
@@ -686,7 +701,7 @@ express frame started first and the preemptable frame had been picked
 longer ago than the greatest latency. The probe allows 0.1 ns for the
 testbench's XGMII clocks, which run up to 10 ppm off nominal. In the
 eleven- and twelve-port builds its greatest bound includes the frame start
-limit for frames of 9,216 bytes. A time outside
+limit for frames of 9,216 bytes of section 6.2.2. A time outside
 its bounds is printed with its port, class and start time. A run made with
 the plusarg ``+sch_latency`` then fails, and the extremes of every path are
 printed in every run. The measured figures are given in the following table.

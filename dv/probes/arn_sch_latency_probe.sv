@@ -56,13 +56,18 @@ module arn_sch_latency_probe
   localparam int READ_RIVALS  = ((NUM_CHANNELS < 2 * FRAME_PORT_LIMIT + 1) ? NUM_CHANNELS
                                  : 2 * FRAME_PORT_LIMIT + 1) - 1;
   localparam int READ_WAIT    = START_WORDS * (READ_RIVALS + 1) - (2 * START_WORDS - 1);
-  // From eleven ports on, a start also waits for a busy port to read the
-  // last cell of a frame of up to the longest length.
+  // From eleven ports on, a start also waits for the busy ports to send the
+  // words left in their FIFOs, the express frames of the wait and the rest
+  // of a frame of the longest length.
   localparam realtime CELL_TIME   = 25.6ns;
-  localparam int START_CELLS  = (NUM_PORTS - 1 >= FRAME_PORT_LIMIT)
-                                ? (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8 : 0;
+  localparam int START_BYTES  = 1_360 + 512 + MAX_FRAME_BYTES + 44;
+  localparam int START_CELLS  = (MAX_FRAME_BYTES - 4 + WORD_BYTES - 1) / WORD_BYTES - 8;
+  localparam realtime START_WAIT = (NUM_PORTS - 1 >= FRAME_PORT_LIMIT)
+                                   ? START_BYTES * BYTE_TIME + START_CELLS * CELL_TIME
+                                     + 5 * CORE_PERIOD
+                                   : 0ns;
   localparam realtime PICK_BOUND = PICK_GREATEST + (QUEUE_WAIT + READ_WAIT) * CORE_PERIOD
-                                   + START_CELLS * CELL_TIME;
+                                   + START_WAIT;
 
   typedef enum int {
     PATH_EXPRESS,
