@@ -482,7 +482,9 @@ module arn_bm_reader
   // An open start goes to the oldest waiting port while any port waits, and
   // else to any idle port. An express request at the limit takes a token
   // with the stop of a victim and starts at once, so the victim's line
-  // drains beside it until its cut. The token serves one request at a time.
+  // drains beside it until its cut. The token serves one request at a time,
+  // and no other start is granted while it is held, because a victim that
+  // parks before the express read would otherwise give its place twice.
   logic                 token_q;
   logic [NUM_PORTS-1:0] token_owner_q;
   logic                 overlap_room_q;
@@ -491,10 +493,10 @@ module arn_bm_reader
   logic                 free_grant;
 
   always_comb begin
-    free_grant = start_open_q && !start_wait_q;
+    free_grant = start_open_q && !start_wait_q && !token_q;
     for (int p = 0; p < NUM_PORTS; p++) begin
       express_grant[p] = token_q && token_owner_q[p];
-      order_grant[p]   = oldest_q[p] && start_open_q && start_wait_q;
+      order_grant[p]   = oldest_q[p] && start_open_q && start_wait_q && !token_q;
       release_port[p]  = parked_q[p] && ((express_grant[p] && express_q[p])
                                         || (order_grant[p] && request_q[p]));
     end
@@ -539,10 +541,14 @@ module arn_bm_reader
   logic [NUM_PORTS-1:0] victim_pick;
   logic                 token_take;
   logic                 token_done;
+  logic [NUM_PORTS-1:0] token_owner;
+  logic                 victim_found;
+  port_t                last_victim_q;
 
   // A victim must cut soon: preemption is active on its port, and its
   // preemptable FIFO and merge queue hold five words, which carry its line
-  // to the next permitted cut without another read.
+  // to the next permitted cut without another read. Victims are taken in
+  // turn after the last one, so that no port pays for every request.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       off_cause[p]         = contended && !tx_enable_q[p];
@@ -551,20 +557,28 @@ module arn_bm_reader
                           && express_idle[p];
       stop_keep[p]         = port_busy[p]
                           && (off_cause[p] || hold_cause[p]
-                              || (victim_q[p] && !job_valid[2*p])
+                              || victim_q[p]
                               || (budget_q[p] && start_wait_q));
       stop_acknowledged[p] = stop_q[p] && !parked_q[p] && stopped_low_q[p] && mac_bm_stopped[p];
       victim_candidate[p]  = port_counted[p] && !stop_q[p] && !mac_bm_stopped[p]
                           && preempt_active_q[p] && !hold_q[p] && mac_bm_pmac_reserve[p]
                           && started_q[2*p+1] && express_empty[p] && !job_valid[2*p];
     end
-    token_take  = !token_q && (|express_first_q) && at_limit_q && overlap_room_q
+    token_owner = express_first_q & express_request;
+    token_take  = !token_q && (|token_owner) && at_limit_q && overlap_room_q
                && (|victim_candidate);
-    victim_pick = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (victim_candidate[p]) begin
-        victim_pick    = '0;
+    victim_pick  = '0;
+    victim_found = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!victim_found && victim_candidate[p] && (32'(p) > 32'(last_victim_q))) begin
         victim_pick[p] = token_take;
+        victim_found   = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!victim_found && victim_candidate[p]) begin
+        victim_pick[p] = token_take;
+        victim_found   = 1'b1;
       end
     end
     token_done = |(token_owner_q & (release_port | ~express_request));
@@ -581,12 +595,16 @@ module arn_bm_reader
       overlap_room_q   <= 1'b0;
       token_q          <= 1'b0;
       token_owner_q    <= '0;
+      last_victim_q    <= '0;
     end else begin
       preempt_active_q <= mac_bm_preempt_active;
       overlap_room_q   <= 32'(busy_count) < 32'(regs_rd_frame_limit) + 2;
       if (token_take) begin
         token_q       <= 1'b1;
-        token_owner_q <= express_first_q;
+        token_owner_q <= token_owner;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (victim_pick[p]) last_victim_q <= port_t'(p);
+        end
       end else if (token_done) begin
         token_q       <= 1'b0;
         token_owner_q <= '0;

@@ -278,6 +278,8 @@ module tb_bm;
   bit          job_block [NUM_CHANNELS];
   bit [STOP_SYNC-1:0]    stop_pipe    [NUM_PORTS];
   bit [STOPPED_SYNC-1:0] stopped_pipe [NUM_PORTS];
+  logic [NUM_PORTS-1:0]  victims_before;
+  int          victim_stops;
 
   // statistics
   int          words_written;
@@ -1347,6 +1349,9 @@ module tb_bm;
       if (int'(u_dut.rel_adm_pending) > max_release_pending) begin
         max_release_pending = int'(u_dut.rel_adm_pending);
       end
+      // every victim stop raised by the reader, to count them per request
+      victim_stops   += $countones(u_dut.u_reader.victim_q & ~victims_before);
+      victims_before  = u_dut.u_reader.victim_q;
       drive_write();
       drive_record();
       drive_job();
@@ -2267,9 +2272,12 @@ module tb_bm;
     run_steps(200);
     if (!u_dut.u_reader.wait_q[PARK_LIMIT]) fail("park express: the idle port does not wait");
 
+    victim_stops = 0;
     first_word("park express", PARK_LIMIT, 5, 2 * PARK_LIMIT, EXPRESS_BOUND, cycles);
+    run_steps(20);
     $display("park express: the waiting port's express frame came %0d cycles after its job, bound %0d",
              cycles, EXPRESS_BOUND);
+    if (victim_stops != 1) fail($sformatf("park express: %0d victims stopped for one express frame", victim_stops));
 
     cuts = line_cuts;
     first_word("park express", budget_port, 5, 2 * budget_port, EXPRESS_BOUND, cycles);
