@@ -31,19 +31,6 @@ listed in the following table.
        latency (1,473 ns) give 90.9 to 91.3% on the same ports, so the
        floor cannot be met with this stimulus by any design (``make
        top-large.port_scaling``, with the capture files of the run).
-   * - ``top-large-residence_start_order``
-     - An express frame to a port with a preemptable frame on its line waits
-       once its port's express frames have been charged 512 bytes during a
-       wait, and an express frame to a port that is between preemptable
-       frames waits in the start order (Arnhem-TSN Buffer Manager, section
-       5.2). Both miss the express residence target. With seeds 1 to 4 the
-       64-byte frames that follow a 1,000-byte express frame with a
-       preemptable frame on E's line took up to 5,799.6 and 1,953.2 ns
-       (seed 1) and 1,236.8 ns (seed 4), and at most 180.7 ns with seeds 2
-       and 3. One express frame a seed arrived while E's line was between
-       preemptable frames and took 1,902.0, 2,335.7, 3,800.9 and 1,806.3 ns.
-       Every other express frame took at most 238.4 ns, and every long
-       frame was delivered whole.
    * - ``top-large-port_overload``
      - The write path shares evenly (``make top-large.port_overload``, with
        a count of the arbiter's grants bound in a build of the same RTL). At
@@ -68,26 +55,11 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``top-large-start_limit_hold``
-     - The class 5 frame of the idle port starts 27,822.3 ns after its
-       opening, against 16,406 ns, and ends 5,039.9 ns past its close
-       (``make top-large.start_limit_hold``, seed 1). It leaves only when the
-       list holds of the other ports end. A frame suspended at the pins keeps
-       its port busy (section 4.4), so ten held ports stop the start for as
-       long as the hold lasts. Every held frame is delivered whole.
    * - ``top-default-start_limit_hold``
      - The same with ``FRAME_PORT_LIMIT`` 6 and six held ports. The class 5
        frame starts 27,804.2 ns after its opening, against 16,353 ns, and ends
        5,021.8 ns past its close (``make top-default.start_limit_hold``, seed
        1, and 27,821.9 ns and 5,039.5 ns with seed 2).
-   * - ``top-large-start_limit_tx_off``
-     - None of the 20 frames between the two enabled ports reaches its pins
-       within 69.3 us of the first being sent (``make
-       top-large.start_limit_tx_off``, seed 1). The scheduler of each enabled
-       port has two requests granted, and their frames start only after
-       ``TX_ENABLE`` is set again on the ten other ports, whose queued frames
-       keep those ports busy at the frame start limit. Every frame then leaves
-       whole.
 
 2 Features not yet built
 ========================
@@ -608,9 +580,11 @@ not fixed.
   to 507 bytes, so each of up to two victims can need up to 11 reads beyond
   the ten lines that the service bound of Buffer Manager section 5.1 covers.
   This is derived and not run.
-* Every express request at the limit stops a new victim, whose preemptable
-  frame is cut once more, so a stream of short express frames to an idle
-  port at the limit costs the victims a cut each.
+* Every express request at the limit stops a new victim, taken in turn,
+  whose preemptable frame is cut once more, so a stream of short express
+  frames to an idle port at the limit costs the victims a cut each, and the
+  place goes to the express port's own preemptable frame when no other port
+  waits.
 * A port that the reader has parked resumes only through the start order,
   so the release path of 25.6 ns (Egress Scheduler, section 6.2.1) does not
   hold for it, and ``+sch_latency`` can report such a resume. When the

@@ -719,14 +719,16 @@ for all of its frames. Express requests are served in the order in which
 they were made, and requests of the same cycle in port order. While the
 limit is reached, the oldest express request takes the reader's token
 together with the stop of a victim and starts at once, its first read on an
-idle port or its release on a parked one. The victim is the counted port of
-lowest index whose preemption is active (``mac_bm_preempt_active``, the
+idle port or its release on a parked one. The victim is the first counted
+port after the last victim, in port order and wrapping round, whose
+preemption is active (``mac_bm_preempt_active``, the
 MAC's ``mac_sch_preempt_active``), which has a preemptable frame in
 progress, five words in its FIFO and merge queue (``mac_bm_pmac_reserve``),
 no hold, no express frame in progress or in its FIFO and no express job. The
 victim is parked when the MAC has cut its frame and then waits in the start
-order for its release. The token serves one request at a time, and it is
-taken only while fewer than ``FRAME_PORT_LIMIT + 2`` ports are counted, so
+order for its release. The token serves one request at a time, no other
+start is granted while it is held, so that the start that the victim's park
+opens is not given twice, and it is taken only while fewer than ``FRAME_PORT_LIMIT + 2`` ports are counted, so
 at most two ports beyond the limit drain beside their victims (section
 5.1). Below the limit an express request starts as any request. Where no
 port can be a victim, an express request waits in the start order as a
@@ -780,7 +782,9 @@ or a clear TX_ENABLE stops a port only while another port that is not parked
 waits, so that a hold without contention resumes at the MAC as section 6.2.1
 of Arnhem-TSN Egress Scheduler gives. A stop that is not yet acknowledged is
 withdrawn when its cause ends or when the port's last frame in progress has
-been read in full, and the port then stays counted.
+been read in full, and the port then stays counted. A victim's stop is
+withdrawn only in the second case, because its express request has already
+started.
 
 ================= =========================================== ====================== ==========================
 Cause             Stop raised while                           Withdrawn when         Release requested when
@@ -792,7 +796,7 @@ Hold              a port waits, ``sch_bm_hold`` is high, and  the hold ends, an 
                   that is in progress or has not reached the  or no port waits       no port that is not
                   line                                                               parked waits
 Express budget    section 5.2                                 no port waits          at once
-Victim            section 5.2                                 an express job arrives at once
+Victim            section 5.2                                 never                  at once
 ================= =========================================== ====================== ==========================
 
 A release takes an open start in the start order, or the token of an express
