@@ -27,7 +27,7 @@ Module                    Clock    Function
 ``arn_mac_rx_core``       core     timestamp FIFO and frame output, one per channel
 ``arn_mac_tx_core``       core     transmit FIFO write filter, tags, stamp capture
 ``arn_mac_tx_stamp``      core     transmit timestamp queue
-``arn_mac_tx``            port     mPacket choice, cut rule, 256-to-64-bit gearbox, gap
+``arn_mac_tx``            port     mPacket choice, cut rule, stop, 256-to-64-bit gearbox, gap
 ``arn_mac_tx_line``       port     XGMII word assembly, FCS and mCRC, lane 4 starts
 ``arn_mm_tx_queue``       port     preemptable word queue with look-ahead
 ``arn_mm_tx_verify``      port     verify process, verify timer, respond requests
@@ -367,7 +367,8 @@ within the limits of section 4, or the frame's last word is in the FIFO. A
 frame therefore starts with fewer than four words only when it is whole in
 the FIFO. On the preemptable channel the words in the MAC merge queue
 (section 1) count with those in the FIFO. The express channel is chosen
-first. Channels are chosen only between frames.
+first. Channels are chosen only between frames, and no frame is started
+while the transmit stop of section 3.6 is high.
 
 The MAC sends the start character, six preamble bytes and the SFD, the frame
 data, an FCS computed over the data, and a terminate. A frame starts in lane 0
@@ -497,17 +498,17 @@ of section 3.2 has passed, the next mPacket is the first of the following
 that applies.
 
 #. An express frame that is eligible (section 3.2), while ``TX_ENABLE`` is
-   set.
+   set and the stop is low.
 #. A respond mPacket, when one is pending and no preemptable frame is open,
    while ``TX_ENABLE`` is set.
 #. A verify mPacket, when one is pending and no preemptable frame is open,
    while ``TX_ENABLE`` is set.
-#. The next fragment of the suspended preemptable frame, while hold is low
-   and either four of its words are in the queue and the FIFO or its last
-   word is. It is sent even while ``TX_ENABLE`` is clear, because it belongs
-   to a frame in progress.
+#. The next fragment of the suspended preemptable frame, while hold and the
+   stop are low and either four of its words are in the queue and the FIFO
+   or its last word is. It is sent even while ``TX_ENABLE`` is clear,
+   because it belongs to a frame in progress.
 #. A new preemptable frame that is eligible, while ``TX_ENABLE`` is set and
-   hold is low.
+   hold and the stop are low.
 
 The gap after every mPacket, a fragment included, follows the deficit idle
 count of section 3.2, counted from its terminate.
@@ -537,10 +538,10 @@ multiples of 8 keep every fragment aligned to the 64-bit XGMII path.
 
 A frame is cut at the first permitted ``n`` at which a cut is requested. A
 cut is requested while an express frame is eligible and ``TX_ENABLE`` is set,
-or while hold is high. The decision to end the fragment after byte ``n - 1``
-is taken at the XGMII edge at which the sequencer takes bytes ``n - 8`` to
-``n - 1``, from the express eligibility and the synchronized hold at that
-edge. Those bytes are on the pins one XGMII cycle later for a fragment that
+or while hold or the transmit stop (section 3.6) is high. The decision to
+end the fragment after byte ``n - 1`` is taken at the XGMII edge at which
+the sequencer takes bytes ``n - 8`` to ``n - 1``, from the express
+eligibility and the synchronized hold and stop at that edge. Those bytes are on the pins one XGMII cycle later for a fragment that
 started in lane 0, and one or two for lane 4.
 
 The remainder is known from the queue of the preemptable channel
@@ -753,7 +754,8 @@ or resumed, whether preemption is active or not. A frame that was started
 with SMD-E is not cut by hold. Express frames and verify and respond
 mPackets are not affected. When hold falls, which is the release, the
 suspended frame resumes, or the next preemptable frame may start, at the
-next mPacket boundary.
+next mPacket boundary. The transmit stop of section 3.6 acts on preemptable
+frames in the same way and holds back express frames as well.
 
 3.5.6 Progress report to the scheduler
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -871,6 +873,99 @@ A counter of the port domain is reset only by the port reset, is kept as a
 Gray code there and crosses into the core through ``arn_sync``. The hold
 counter is reset by the core reset.
 
+3.6 Transmit stop
+-----------------
+
+The buffer manager's reader can stop the transmit side of a port. It does so
+to take a port whose line cannot drain out of its frame start limit, and to
+park a preemptable frame when another frame must start (Arnhem-TSN Buffer
+Manager, section 5.1). The stop and its acknowledgement form a four-phase
+handshake. The signals are listed in the following table. All are in the
+core domain.
+
+====================== ===== ====== ===================================================
+Signal                 Dir   Width  Description
+====================== ===== ====== ===================================================
+``bm_mac_stop``        in    1      Transmit stop, from a flop of the reader
+``mac_bm_stopped``     out   1      Stop acknowledged: nothing from the transmit FIFOs
+                                    is on the line and nothing can be started
+``mac_bm_tx_enable``   out   1      ``TX_ENABLE`` of ``CONTROL`` as held in the core
+                                    registers (section 4)
+====================== ===== ====== ===================================================
+
+``bm_mac_stop`` crosses into the port domain through ``arn_sync`` with two
+stages. While the synchronized stop is high, no express or preemptable frame
+is started and no suspended frame is resumed (section 3.5.3), and a cut of
+the preemptable frame on the line is requested as by hold (section 3.5.4).
+A frame that cannot be cut, because it was started with SMD-E or its rest is
+too short, is sent to its end, and so is an express frame that is on the
+line. Verify and respond mPackets are sent as usual. Once the stop has taken
+effect, at most ``2M + 3`` data bytes of a frame started with SMD-S follow
+on the line, with ``M`` the minimum fragment of section 3.5.4 and the
+delivery condition of section 3.1. An express frame or a frame started with
+SMD-E may still send up to ``MAX_FRAME`` bytes.
+
+The report is a port-domain flop. It is set at an edge at which the
+synchronized stop is high, the sequencer holds no mPacket from a transmit
+FIFO, and the terminate of the last such mPacket has reached the pins. The
+terminate reaches the pins one XGMII cycle after the sequencer ends its
+mPacket, one cycle more when it spills into the next word, and one more in a
+lane-4 start when it lies in the upper half of its word. The flop is cleared
+at the first edge at which the synchronized stop is low. That is also the
+first edge at which a frame may be started, and its start character reaches
+the pins one cycle later. While the report is high, the line therefore
+carries no byte of a frame or fragment from a transmit FIFO. The report
+crosses into the core through ``arn_sync`` with two stages as
+``mac_bm_stopped``. The port reset clears both flops, and the core reset
+clears the core copy, so the report falls during either reset and rises
+again after it while the stop stays high.
+
+A low of ``bm_mac_stop`` shorter than two XGMII cycles can be missed by the
+synchronizer, and the report then stays high. The reader must therefore keep
+the stop low until it has seen ``mac_bm_stopped`` low, because a stop raised
+again before that is never acknowledged by a new rise.
+
+The latencies of the handshake are given in the following table, in core
+cycles from the core edge that changes ``bm_mac_stop`` to the first core
+edge that samples the changed ``mac_bm_stopped``. The bounds follow from the
+design at 450 MHz and 156.25 MHz. The stop takes effect at the latest at
+the third XGMII edge after the core edge that raised it (19.2 ns), and a
+frame may still be started at the second. The crossing back takes up to
+three core edges. On a busy line the bound is given as the data bytes that
+may follow once the stop has taken effect, and the latency adds those bytes
+and their check at 8 bytes a cycle, the tail to the pins and the crossing.
+The measured figures are the worst of each case of ``make unit-mac_tx``
+(section 6), and a case that sweeps the stop over a frame gives the worst of
+its steps.
+
+============================================== ================= ===================================
+Stop, case of ``make unit-mac_tx``             Bound             Measured
+============================================== ================= ===================================
+Idle line (``stop_idle``, 41 stops)            12                9 to 11
+Release to the report low (every release)      12                11
+Release to the start character at the pins     19.2 to 25.6 ns   19.2 to 25.3 ns
+of an eligible frame (``stop_idle``, 40)
+Last character at the pins to the report       3                 2
+(``stop_tail``, 73 of 140 stops)
+9,212-byte express frame (``stop_express``)    rest of the frame 3,320
+Preemptable frame cut, ``ADD_FRAG_SIZE`` 0     ``2M + 3`` bytes  25 (400-byte frames, 37 steps)
+and 3 (``stop_pmac``)                                            94 (1,000-byte frames, 87 steps)
+Preemptable frame whose rest cannot be cut,    ``2M + 3`` bytes  40 (21 steps), 111 (46 steps)
+``ADD_FRAG_SIZE`` 0 and 3 (``stop_pmac``)
+Frame of ``2M + 3`` = 507 bytes from its start ``2M + 3`` bytes  183
+(``stop_uncut``)
+9,212-byte SMD-E frame (``stop_uncut``)        rest of the frame 3,320
+Hold, then stop (``stop_hold``)                12                8
+Stop, then hold, and both at once              ``2M + 3`` bytes  25, 25
+(``stop_hold``)
+``TX_ENABLE`` clear (``stop_tx_disabled``)     12                10
+Again after a core reset (``stop_core_reset``) 3                 2
+Again after a port reset (``stop_port_reset``) not derived       14
+============================================== ================= ===================================
+
+The acknowledgement after a port reset also waits for the reset
+synchronizer of the port domain and for the stop to cross again.
+
 4 Registers
 ===========
 
@@ -924,7 +1019,8 @@ and the upper limit keeps one word below that. The register reads back the
 value written. A clear ``RX_ENABLE`` refuses new frames at their SFD and lets
 a frame in progress finish. A clear
 ``TX_ENABLE`` starts no new frame, lets a frame in progress finish, and leaves
-queued frames in their FIFOs.
+queued frames in their FIFOs. The core copy of ``TX_ENABLE`` is given to the
+buffer manager as ``mac_bm_tx_enable`` (section 3.6).
 
 The enables cross into the port domain through ``arn_sync`` with four stages,
 and ``MAX_FRAME`` and ``TX_THRESHOLD`` through ``arn_sync`` with two stages,
@@ -1073,8 +1169,12 @@ frame and fragment counts, the mCRC of every non-final fragment and of every
 verify and respond mPacket, the FCS of every frame, the order of every frame
 in its class, the cut rule of section 3.5.4 on every cut, a gap of at least
 9 bytes after every mPacket and a lane 0 start after every gap of 16 bytes or
-more. Its cases are listed in the following
-table.
+more. Throughout, it fails every mPacket from a transmit FIFO that is on the
+pins while the port-domain stopped report is high or that starts more than
+32 ns after the stop rose, a report that falls under the stop outside a
+reset, and a report still high 12 core cycles after the release. After every
+write of ``CONTROL``, ``mac_bm_tx_enable`` must equal ``TX_ENABLE``. Its
+cases are listed in the following table.
 
 =========================== ===================================================================
 Case                        Stimulus and check
@@ -1122,6 +1222,38 @@ Case                        Stimulus and check
                             the line: the express frame ends with an error character, no
                             continuation follows, status INITIAL, later frames intact and the
                             next SMD-S frame whole.
+``stop_idle``               41 stops on an idle line at varied clock phases, each acknowledged
+                            within its bound (section 3.6). Frames queued under the stop wait
+                            for the release, and a verify from the partner is answered while
+                            stopped. 40 releases are timed to the start character of an
+                            eligible 64-byte express frame.
+``stop_express``            Stop after the start of a 9,212-byte express frame: the frame ends
+                            whole before the acknowledgement, and the frames behind it wait.
+``stop_pmac``               Stop raised one slice later at each step over a preemptable frame,
+                            400 bytes at ``ADD_FRAG_SIZE`` 0 and 1,000 bytes at 3. The first
+                            step cuts at the first permitted point, the cut never moves back
+                            and lies at most 64 bytes after the byte on the pins at the stop,
+                            and once the rest cannot be cut the frame is sent whole. No
+                            continuation is sent before the release.
+``stop_uncut``              A frame of ``2M + 3`` bytes at ``ADD_FRAG_SIZE`` 3 and a 9,212-byte
+                            SMD-E frame with preemption off, each stopped from its start, are
+                            sent whole before the acknowledgement.
+``stop_tail``               Short stops at random times over back-to-back frames of random
+                            lengths on both channels. A stop that waited for an mPacket is
+                            acknowledged within three core cycles of its last character.
+``stop_hold``               Hold then stop, stop then hold, and both at once: one resume, only
+                            after both are low, and an express frame passes the hold once the
+                            stop is released.
+``stop_release``            A cut by the stop that leaves three words in hand is not resumed
+                            for 200 core cycles after the release, and frames whose first
+                            three words were written under the stop do not start at the
+                            release. All are whole after their fourth word.
+``stop_tx_disabled``        ``TX_ENABLE`` clear: ``mac_bm_tx_enable`` low, the stop is
+                            acknowledged, a suspended frame resumes only after the release and
+                            the queued frames only once ``TX_ENABLE`` is set.
+``stop_core_reset``,        Core reset and port reset while a frame is parked by the stop: the
+``stop_port_reset``         frame is abandoned, the report falls with the reset and rises again
+                            under the stop, and nothing is sent until the release.
 =========================== ===================================================================
 
 The link testbench (``make unit-mac_link``, top ``tb_mac_link``) connects two
@@ -1230,8 +1362,9 @@ Make target                        Depth  Engine      Result
 The transmit harness (``dv/unit/mac_tx/formal``, ``mm_tx.sby``) runs
 ``arn_mac_tx`` with its preemptable queue and line register. Frames arrive
 freely on both channels. Once a frame's start word is taken every further
-word is ready at once, as from a FIFO that holds the whole frame. Hold is
-free in every cycle, ADD_FRAG_SIZE is free and constant, preemption is
+word is ready at once, as from a FIFO that holds the whole frame. Hold and
+the transmit stop are free in every cycle, ADD_FRAG_SIZE is free and
+constant, preemption is
 active, ``TX_ENABLE`` is set, and no verify or respond mPacket is pending.
 Every data byte is 0 except the last byte of each frame, which names its
 channel, so the decode finds the end of every frame without counting bytes.
@@ -1250,6 +1383,9 @@ XGMII lane by lane, in both start lanes, and asserts the following.
   follows the last byte of a frame in its mPacket.
 * An express frame holds its whole frame and ends with the FCS.
 * No error character, unknown delimiter or other control character appears.
+* No start character reaches the pins if the stop was high at the edge
+  that decided the start, two edges before.
+* The pins carry only idle while the stopped report is high.
 
 The tasks are listed in the following table, with the CPU time of one run
 of each make target on a machine shared with other jobs.
@@ -1257,11 +1393,11 @@ of each make target on a machine shared with other jobs.
 ====================================== ====== =========== =================================
 Make target                            Depth  Engine      Result
 ====================================== ====== =========== =================================
-``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 78 CPU s
+``make formal-mac_tx.mm_tx.bmc``       18     abc bmc3    PASS, 54 CPU s
 ``make formal-mac_tx.mm_tx.cover``     20     btor        PASS, reached in step 14,
-                                              btormc      30 CPU s
+                                              btormc      28 CPU s
 ``make formal-mac_tx.mm_tx.cover_two`` 48     btor        PASS, reached in step 47,
-                                              btormc      20 CPU s
+                                              btormc      17 CPU s
 ====================================== ====== =========== =================================
 
 The bounded task and the first cover use the short frames, express frames
@@ -1269,7 +1405,8 @@ of 60 to 64 bytes and preemptable frames of 60 to 128 bytes, so that a frame
 of 124 to 128 bytes may be cut once with ADD_FRAG_SIZE 0. The first cover
 shows that a fragment is cut and ended with the mCRC within its depth. The
 second cover (``cover_two``) sends preemptable frames of 124 bytes back to
-back with hold high exactly while a preemptable fragment is sent, and counts
+back with hold high exactly while a preemptable fragment is sent and the
+stop low, and counts
 preemptable frames that end in a continuation. Two such frames are complete
 on XGMII in step 47, so a bound that covers two whole fragmented frames is
 47 cycles. The bounded task stops at 18 cycles, which covers the first
@@ -1287,7 +1424,12 @@ every simulation by ``arn_mm_tx_checker``, which is bound into every
 ``arn_mac_tx``. It judges the mPackets where the sequencer hands them to the
 line register, from their delimiters, ends and check kinds, and adds that a
 preemptable frame starts only while no frame is open, with SMD-S while
-preemption is active. The checks on characters and on bytes after the last
+preemption is active. The rules of the transmit stop (section 3.6) are
+asserted by ``arn_mac_tx_stop_checker``, bound into every ``arn_mac_tx`` as
+well: no start or resume under the synchronized stop, the report high only
+once the last FIFO mPacket has left the pins, raised only under the stop and
+kept while it lasts, and both low in the port reset. The checks on
+characters and on bytes after the last
 byte of a frame are made only by the proof, because a reset in simulation
 legally ends an mPacket with an error character.
 

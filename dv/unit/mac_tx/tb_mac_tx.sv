@@ -318,8 +318,8 @@ module tb_mac_tx;
   // took effect may reach the pins up to four XGMII cycles after the stop,
   // and one more when the clocks share an edge.
   localparam longint STOP_START_PS  = 32_000;
-  localparam int     STOP_IDLE_MAX  = 15;
-  localparam int     STOP_FALL_MAX  = 15;
+  localparam int     STOP_IDLE_MAX  = 12;
+  localparam int     STOP_FALL_MAX  = 12;
   localparam int     CORE_PERIOD_PS = 2 * CORE_HALF_PS;
 
   longint stop_rise_ps;
@@ -1882,8 +1882,7 @@ module tb_mac_tx;
       tx_words[1] = {tx_words[1], held};
       wait_drained();
       if (frames_express != prior_express + 1) fail("stop_release: express frame lost");
-      $display("case stop_release: no resume and no start on three words after the release, frames whole after the fourth, report fell within %0d core cycles",
-               stop_fall_cycles_max);
+      $display("case stop_release: no resume and no start on three words after the release, frames whole after the fourth");
     end
 
     // -------------------------------------------------------------------------
@@ -1981,6 +1980,8 @@ module tb_mac_tx;
       end
       again      = int'((stop_ack_ps - release_ps) / CORE_PERIOD_PS);
       stop_reset = 1'b0;
+      // the core copy takes the port flop again through its two stages
+      if (which == 0 && again > 3) fail($sformatf("stop_reset: acknowledged %0d core cycles after the core reset", again));
       if (which == 0) begin
         reg_expect(ADDR_MM_STATUS, STATUS_INITIAL);
         if (!mac_bm_tx_enable) fail("stop_reset: mac_bm_tx_enable not at its reset value");
@@ -1999,6 +2000,7 @@ module tb_mac_tx;
                (which == 0) ? "core" : "port", again);
     end
 
+    $display("stop releases: report low at most %0d core cycles after every release", stop_fall_cycles_max);
     $display("frames lost to resets: %0d, aborted mPackets: %0d, shortest gap %0d bytes",
              lost_frames, aborted, gap_min);
     $display("PASS");

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // The transmit MAC with its preemptable queue sends frames that arrive freely
-// on both channels, under a free hold, while preemption is active. The XGMII
+// on both channels, under a free hold and a free transmit stop, while
+// preemption is active. The XGMII
 // output is decoded lane by lane and every mPacket is judged against the
 // frames given to the MAC. The CRC keeps its initial value in this proof
 // (arn_crc32_64.sv in this folder), so only the kind of check is judged.
@@ -14,6 +15,7 @@ module tb_mm_tx_formal
   input logic [1:0]  free_offer,
   input frame_len_t [1:0] free_len,
   input logic        free_hold,
+  input logic        free_stop,
   input logic [1:0]  free_add_frag_size
 );
 
@@ -150,7 +152,7 @@ module tb_mm_tx_formal
     .verify_tx_verify_pending  (1'b0),
     .verify_tx_respond_pending (1'b0),
     .hold_tx_hold              (free_hold),
-    .stop_tx_stop              (1'b0),
+    .stop_tx_stop              (free_stop),
     .tx_verify_verify_taken    (),
     .tx_verify_verify_sent     (),
     .tx_verify_respond_taken   (),
@@ -321,6 +323,34 @@ module tb_mm_tx_formal
     end
   end
 
+  // Transmit stop. A start character on the pins was decided two edges
+  // earlier, and every mPacket here comes from a FIFO, so the pins stay idle
+  // while the report is high.
+  logic [1:0] stop_past_q;
+  logic       start_seen;
+
+  always_ff @(posedge xgmii_clk) begin
+    stop_past_q <= {stop_past_q[0], free_stop};
+  end
+
+  always_comb begin
+    start_seen = 1'b0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (xgmii_txc[lane] && (xgmii_txd[8*lane +: 8] == CHAR_START)) begin
+        start_seen = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge xgmii_clk) begin
+    if (rst_n && $past(rst_n) && $past(rst_n, 2)) begin
+      assert (!start_seen || !stop_past_q[1]);
+    end
+    if (rst_n && u_mac_tx.stopped_q) begin
+      assert ((xgmii_txc == 8'hFF) && (xgmii_txd == {8{CHAR_IDLE}}));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
@@ -370,6 +400,7 @@ module tb_mm_tx_formal
     assume (free_len[PMAC] == frame_len_t'(2 * LEN_MIN + 4));
     assume (free_add_frag_size == '0);
     assume (free_hold == ((u_mac_tx.state_q == HOLD_STATE) && (u_mac_tx.source_q == HOLD_SOURCE)));
+    assume (!free_stop);
   end
 
   always_ff @(posedge xgmii_clk) begin
