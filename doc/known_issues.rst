@@ -110,6 +110,8 @@ The following features of the requirements are not built in this release.
   machine, so a bounded run to 47 cycles does not fit the five-minute
   limit. The CRC is replaced by a constant, and resets, verify and respond
   mPackets, a cleared ``TX_ENABLE`` and changes of preemption are left out.
+  The transmit stop is driven freely, so its assertions hold within the
+  same bound only.
 * The covers of the gate proof are left out of ``make formal``, and they
   still do not run within the limit. With the watched class and the senders
   now fixed in the netlist, the hold cover

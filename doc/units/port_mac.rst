@@ -923,7 +923,8 @@ again after it while the stop stays high.
 A low of ``bm_mac_stop`` shorter than two XGMII cycles can be missed by the
 synchronizer, and the report then stays high. The reader must therefore keep
 the stop low until it has seen ``mac_bm_stopped`` low, because a stop raised
-again before that is never acknowledged by a new rise.
+again before that is never acknowledged by a new rise. ``arn_port_mac_checker``,
+bound into every port MAC, asserts this rule in simulation.
 
 The latencies of the handshake are given in the following table, in core
 cycles from the core edge that changes ``bm_mac_stop`` to the first core
@@ -1428,7 +1429,9 @@ preemption is active. The rules of the transmit stop (section 3.6) are
 asserted by ``arn_mac_tx_stop_checker``, bound into every ``arn_mac_tx`` as
 well: no start or resume under the synchronized stop, the report high only
 once the last FIFO mPacket has left the pins, raised only under the stop and
-kept while it lasts, and both low in the port reset. The checks on
+kept while it lasts, and both low in the port reset. ``arn_port_mac_checker``
+adds the reader's rule of section 3.6 and a low ``mac_bm_stopped`` in the
+core reset. The checks on
 characters and on bytes after the last
 byte of a frame are made only by the proof, because a reset in simulation
 legally ends an mPacket with an error character.

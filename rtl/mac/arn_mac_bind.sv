@@ -97,3 +97,10 @@ bind arn_mac_tx arn_mac_tx_stop_checker u_stop_checker (
   .pm_start     (pm_start),
   .pm_resume    (pm_resume)
 );
+
+bind arn_port_mac arn_port_mac_checker u_port_checker (
+  .core_clk       (core_clk),
+  .core_rst_n     (core_rst_n),
+  .bm_mac_stop    (bm_mac_stop),
+  .mac_bm_stopped (mac_bm_stopped)
+);
