@@ -672,14 +672,13 @@ module arn_mac_tx
   // ---------------------------------------------------------------------------
   // Stop report
   // ---------------------------------------------------------------------------
-  logic stopped_q;
-
   // The terminate of an mPacket reaches the pins one cycle after the
   // sequencer ends it, one more when it spills into the next word, and one
   // more in a lane-4 start when it lies in the upper half. The report waits
   // out that tail, so it holds at the pins.
   logic       fifo_on_line;
   logic [1:0] line_tail_q;
+  logic       stopped_q;
 
   assign fifo_on_line = (state_q == TX_DATA) && (source_q != SRC_CONTROL);
 
