@@ -1266,7 +1266,7 @@ the partner's receive channel of its class intact, in order and coded
 sender.
 
 In ``make unit-mac_tx`` the largest lag of ``mac_sch_pmac_sent`` behind the
-pins was 43.8 ns over 86,545 checks, against the limit of 64 ns.
+pins was 43.8 ns over 137,700 checks, against the limit of 64 ns.
 
 The MAC merge receive testbench (``make unit-mac_rx``, top ``tb_mac_rx``)
 drives ``arn_mac_rx`` with mPackets built from sections 2.6 to 2.10, in both
