@@ -920,11 +920,13 @@ crosses into the core through ``arn_sync`` with two stages as
 clears the core copy, so the report falls during either reset and rises
 again after it while the stop stays high.
 
-A low of ``bm_mac_stop`` shorter than two XGMII cycles can be missed by the
-synchronizer, and the report then stays high. The reader must therefore keep
-the stop low until it has seen ``mac_bm_stopped`` low, because a stop raised
-again before that is never acknowledged by a new rise. ``arn_port_mac_checker``,
-bound into every port MAC, asserts this rule in simulation.
+A low of ``bm_mac_stop`` shorter than one XGMII cycle can be missed by the
+synchronizer, and the report then stays high, so a stop raised again after it
+is never acknowledged by a new rise. Once the reader has lowered the stop, it
+must therefore keep it low for at least four core cycles (8.9 ns), or until
+it has seen ``mac_bm_stopped`` low. A low of four core cycles is always seen,
+and the report then falls and rises again. ``arn_port_mac_checker``, bound
+into every port MAC, asserts this rule in simulation.
 
 The latencies of the handshake are given in the following table, in core
 cycles from the core edge that changes ``bm_mac_stop`` to the first core
@@ -1255,6 +1257,9 @@ Case                        Stimulus and check
 ``stop_core_reset``,        Core reset and port reset while a frame is parked by the stop: the
 ``stop_port_reset``         frame is abandoned, the report falls with the reset and rises again
                             under the stop, and nothing is sent until the release.
+``stop_blip``               40 lows of the stop of four core cycles at varied clock phases,
+                            each raised again while the report is still high: every low is
+                            seen, and the report falls and rises again.
 =========================== ===================================================================
 
 The link testbench (``make unit-mac_link``, top ``tb_mac_link``) connects two

@@ -741,7 +741,8 @@ module tb_mac_tx;
     if (!value && bm_mac_stop) begin
       stop_fall_ps = $time;
     end
-    bm_mac_stop = value;
+    // driven as from the reader's flop, after every sampler of this edge
+    bm_mac_stop <= value;
   endtask
 
   always @(posedge core_clk) begin
@@ -1998,6 +1999,31 @@ module tb_mac_tx;
       open_frame = 1'b0;
       $display("case stop_%s_reset: parked frame abandoned, acknowledged again %0d core cycles after the reset",
                (which == 0) ? "core" : "port", again);
+    end
+
+    // -------------------------------------------------------------------------
+    // Short low of the stop
+    // -------------------------------------------------------------------------
+    // Section 3.6: a low of four core cycles is always seen by the port, so
+    // the report falls and rises again for the new stop, at every phase.
+    begin
+      int latency;
+      int blip_max;
+      blip_max = 0;
+      wait_drained();
+      for (int k = 0; k < 40; k++) begin
+        set_stop(1'b1);
+        wait_stopped(STOP_IDLE_MAX + 2, latency);
+        wait_core($urandom_range(9, 1));
+        set_stop(1'b0);
+        wait_core(4);
+        set_stop(1'b1);
+        wait_stopped(2 * STOP_IDLE_MAX, latency);
+        if (latency > blip_max) blip_max = latency;
+        release_stop();
+      end
+      $display("case stop_blip: 40 lows of four core cycles each seen, acknowledged again within %0d core cycles",
+               blip_max);
     end
 
     $display("stop releases: report low at most %0d core cycles after every release", stop_fall_cycles_max);
