@@ -529,8 +529,11 @@ module arn_bm_reader
   // stop, which needs a rise of mac_bm_stopped after it was seen low while
   // the stop was high. A stop rises only while mac_bm_stopped is low, so a
   // MAC that missed a short release cannot hold an old acknowledgement into
-  // the next stop.
+  // the next stop. A stop also stays low for four cycles after it falls,
+  // because the MAC's synchronizer may miss a shorter low.
   logic [NUM_PORTS-1:0] stopped_low_q;
+  logic [1:0]           stop_rest_q [NUM_PORTS];
+  logic [NUM_PORTS-1:0] stop_ready;
   logic [NUM_PORTS-1:0] preempt_active_q;
   logic [NUM_PORTS-1:0] off_cause;
   logic [NUM_PORTS-1:0] hold_cause;
@@ -560,7 +563,8 @@ module arn_bm_reader
                               || victim_q[p]
                               || (budget_q[p] && start_wait_q));
       stop_acknowledged[p] = stop_q[p] && !parked_q[p] && stopped_low_q[p] && mac_bm_stopped[p];
-      victim_candidate[p]  = port_counted[p] && !stop_q[p] && !mac_bm_stopped[p]
+      stop_ready[p]        = !stop_q[p] && !mac_bm_stopped[p] && (stop_rest_q[p] == '0);
+      victim_candidate[p]  = port_counted[p] && stop_ready[p]
                           && preempt_active_q[p] && !hold_q[p] && mac_bm_pmac_reserve[p]
                           && started_q[2*p+1] && express_empty[p] && !job_valid[2*p];
     end
@@ -636,13 +640,25 @@ module arn_bm_reader
           end else if (stop_acknowledged[p]) begin
             parked_q[p] <= 1'b1;
           end
-        end else if (port_counted[p] && !mac_bm_stopped[p]
+        end else if (port_counted[p] && stop_ready[p]
                      && (off_cause[p] || hold_cause[p] || budget_cause[p] || victim_pick[p])) begin
           stop_q[p]   <= 1'b1;
           victim_q[p] <= victim_pick[p];
           budget_q[p] <= budget_cause[p] && !off_cause[p] && !hold_cause[p] && !victim_pick[p];
         end
         stopped_low_q[p] <= stop_q[p] && (stopped_low_q[p] || !mac_bm_stopped[p]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stop_rest_q[p] <= '0;
+      end else begin
+        if (stop_q[p]) begin
+          stop_rest_q[p] <= 2'd3;
+        end else if (stop_rest_q[p] != '0) begin
+          stop_rest_q[p] <= stop_rest_q[p] - 2'd1;
+        end
       end
     end
   end
