@@ -772,7 +772,9 @@ from its transmit FIFOs, and it sends nothing from them until it sees the
 stop low (Arnhem-TSN Port MAC). The reader takes a stop as acknowledged only
 by a rise of ``mac_bm_stopped`` after it saw the signal low while the stop
 was high. It raises a stop only while ``mac_bm_stopped`` is low, so that the
-acknowledgement of an earlier stop is never taken for a new one. A port
+acknowledgement of an earlier stop is never taken for a new one, and only
+four cycles or more after the stop fell, because the MAC's synchronizer can
+miss a shorter low (Arnhem-TSN Port MAC). A port
 whose stop is acknowledged is parked. It stays busy but is not counted, none
 of its channels is read except for a discard, and no frame starts on it.
 Until then the port is counted, and no frame starts on it either.
