@@ -603,16 +603,13 @@ not fixed.
   earlier than its count of waiting copies needs, and express copies to
   every port can be refused sooner than with expansion in delivery order.
   The head of the reserved FIFO waits in the same way for reserved copies of
-  express classes to the same port, and for express copies only while the
-  FIFO holds fewer than (2 x NUM_PORTS + 1) / 2 frames. This is derived and
-  not run.
-* While the reserved FIFO holds (2 x NUM_PORTS + 1) / 2 frames or more, an
-  express copy also waits one round of all ports for every reserved copy to
-  its port of a class that the port preempts (Arnhem-TSN Queue Manager,
-  section 2.3). A burst of such copies that brings the reserved FIFO to that
-  level, eight frames in the default build and twelve at twelve ports, can
-  therefore hold an express frame past the residence target, at up to 26
-  cycles (57.8 ns) a copy at twelve ports. This is derived and not run.
+  express classes to the same port, for every express copy to the same port
+  while the FIFO holds fewer than (2 x NUM_PORTS + 1) / 2 frames, and for one
+  express copy before each of its port's copies of a preemptable class from
+  that level on. Its bound of 42 turns of its ports in the default build and
+  58 at twelve ports (Arnhem-TSN Queue Manager, section 2.3) is derived. The
+  unit case preempted head under express runs one head behind express
+  copies, not that bound (``make unit-qm``).
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327
@@ -626,7 +623,11 @@ not fixed.
   cycles after delivery. For a copy behind one round of all ports, at its
   head by cycle ``n + 8 + 2 x NUM_DEST`` (Arnhem-TSN Queue Manager, section
   2.3), they exceed it by 16.3 ns at eight ports and by 87.4 ns at twelve.
-  These figures are derived from the documents and not run. The worst
+  An express copy that one reserved copy of a class preempted at its port
+  goes ahead of, at its head by cycle ``n + 8 + 4 x NUM_DEST``, waits one
+  round more, and for it they exceed the target by 56.3 ns at eight ports
+  and by 145.2 ns at twelve. These figures are derived from the documents
+  and not run. The worst
   measured residence is 175.5 ns (``make top-default.residence_busy``) and
   226.4 ns at twelve ports behind 132 bulk copies (``make
   top-large.residence_burst``). With every other port transmitting, the

@@ -109,14 +109,20 @@ Group Copies to the port
 ===== ==============================================
 
 While the reserved FIFO holds ``(2 x NUM_PORTS + 1) / 2`` frames or more (8
-in the default build, 12 in the twelve-port build), group 3 goes ahead of
-group 2. Otherwise express load could hold an entry of group 3 at the head
-of the reserved FIFO and, with the finished entries behind it, take the room
-of reserved copies (section 2.2).
+in the default build, 12 in the twelve-port build), a port that has copies of
+both groups 2 and 3 takes them in turn. It offers group 3 unless its last
+pick of either group was of group 3, and after reset group 3 has the turn.
+Below that level group 2 goes first. The turns keep express load from
+holding an entry of group 3 at the head of the reserved FIFO, where with the
+finished entries behind it it would take the room of reserved copies
+(section 2.2). A copy of group 3 cannot go on the line ahead of an express
+frame of its port, so it is given no more than every second turn.
 
-The choice is registered. It is made both with and without the queue chosen
-before, so the pick that takes the last copy of a queue hands over to the
-next queue in the following cycle. One of the ports that offer a copy is
+The choice is registered. It is made for each outcome of the pick in the
+same cycle, the port not picked, picked with copies of its queue left, and
+picked for the last one, so the pick that takes the last copy of a queue
+hands over to the next queue in the following cycle and a pick of group 2
+or 3 passes the turn at once. One of the ports that offer a copy is
 picked a cycle, round robin. While no port offers one, the bulk FIFO is
 expanded in delivery order, lowest port first, from its head entry, or from
 the entry behind it once the head is done but not yet freed. The pick is
@@ -140,14 +146,39 @@ waits one such round for every copy that the port offers before it. These are
 the older copies of its queue and the copies of a higher class of its group or
 of an earlier group, also those that arrive while it waits. For an express
 frame they are reserved frames of express classes to the same port, express
-frames of higher classes and older express frames of its own class, and, while
-the reserved FIFO is filling, reserved frames of preemptable classes. Its
+frames of higher classes and older express frames of its own class, and,
+while the reserved FIFO is filling, one reserved frame of a preemptable class
+to the same port ahead of each of these and of the frame itself. Its
 expansion wait therefore depends neither on the traffic to other ports nor on
-lower express classes. For example, in the twelve-port build, ten 64-byte
-broadcasts to every port but the egress port that complete just before a
-class-4 unicast put 100 copies in the express or the reserved FIFO, and the
-unicast still shows within 34 cycles. So it does when eleven class-1
-broadcasts to every port, its own included, complete just before it.
+lower express classes, and the preemptable reserved frames to its own port
+at most double it. An express copy that its port would offer at
+once but for one copy of group 3 is linked after at most ``2 x NUM_DEST + 1``
+other copies and shows by cycle ``n + 8 + 4 x NUM_DEST``, 44 cycles
+(97.8 ns) in the default build and 60 cycles (133.3 ns) in the twelve-port
+build.
+
+For example, in the twelve-port build, ten 64-byte broadcasts to every port
+but the egress port that complete just before a class-4 unicast put 100
+copies in the express or the reserved FIFO, and the unicast still shows
+within 34 cycles. So it does when eleven class-1 broadcasts to every port,
+its own included, complete just before it. When the egress port preempts
+class 6 and three class-6 broadcasts from each of ten ports complete just
+before a class-5 unicast to it, up to 30 copies of group 3 wait at that port
+while the reserved FIFO holds 12 frames or more. The unicast waits for at
+most one of them and shows within 60 cycles (133.3 ns), 26 cycles more than
+with no copy of group 3 ahead.
+
+The head entry of the reserved FIFO holds the oldest copy of each of its
+queues, and no entry leaves before it. Its copy to a port therefore waits
+only for express copies and for reserved copies of a higher rank in the
+other entries, at most one in each. While the FIFO is filling, its level
+cannot fall before the head leaves, and the port takes at most one express
+copy before each of its copies of group 3. The copies of the head entry are
+therefore picked within ``2 x (2 x NUM_PORTS + 5)`` turns of their ports
+whatever the express load, 42 in the default build and 58 in the twelve-port
+build. Below the filling level express copies go first, and each reserved
+frame that arrives while the head waits raises the level until the turns
+begin.
 
 Classes that carry reserved streams must be set in PRIORITY_MASK, so that
 their copies find room while other classes flood (section 2.2). Their meters
@@ -386,8 +417,12 @@ that FIFO's level. A checker bound into ``arn_qm_expand`` asserts the
 occupancy of each frame FIFO, and that every pick takes a copy still to be
 linked, with no copy of an earlier group or a higher class of its group to
 that port waiting and no older copy of its queue, and a bulk copy only while
-no reserved or express copy waits. The run fails unless head lengths of every
-VLAN action and padded heads have been checked. The cases are listed below.
+no reserved or express copy waits. The checker keeps each port's turn
+between groups 2 and 3 from the picks, and it asserts that an express copy
+waits for at most one copy of group 3 of its port and, while the reserved
+FIFO is filling, a copy of group 3 for at most one express copy. The run
+fails unless head lengths of every VLAN action and padded heads have been
+checked. The cases are listed below.
 
 ======================= =====================================================
 Case                    Checks
@@ -446,6 +481,19 @@ reserved under flood    PMAC_MASK 0x4F on every port, so class 6 is reserved
                         express FIFO at its threshold. Class-6 unicasts to
                         one port and class-7 unicasts to another, each every
                         30 cycles, are never refused
+express behind          PMAC_MASK 0x4F at one port, three class-6 broadcasts
+preempted               from each of six other ports, then a class-5 unicast
+                        to it with the reserved FIFO at its filling level or
+                        above, at four offsets. The unicast reaches its queue
+                        head within the bound of section 2.3 behind one copy
+                        of group 3 (44 cycles)
+preempted head under    PMAC_MASK 0x4F at four ports and class-5 frames to
+express                 them in every free cycle. A class-6 unicast to one of
+                        them heads the reserved FIFO, class-7 unicasts to
+                        other ports follow every sixth cycle, and the class-6
+                        copy reaches its queue head within 44 cycles of the
+                        FIFO reaching its filling level, with no reserved
+                        copy refused
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the

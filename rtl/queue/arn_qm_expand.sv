@@ -36,6 +36,8 @@ module arn_qm_expand
   localparam class_mask_t [NUM_DEST-1:0]    RESERVED_MAP_RESET = {NUM_DEST{PRIORITY_RESET}};
   localparam int                            ENTRY_W            = $clog2(FRAME_FIFO_DEPTH);
   localparam int                            FILLING_LEVEL      = (FRAME_FIFO_DEPTH - ROOM_MARGIN) / 2;
+  localparam queue_choice_t                 CHOICE_NONE        = '{valid: 1'b0, preempted: 1'b0, tclass: '0,
+                                                                    fifo: COPY_EXPRESS};
 
   typedef logic [ENTRY_W-1:0]          entry_t;
   typedef logic [FRAME_FIFO_DEPTH-1:0] entry_mask_t;
@@ -43,49 +45,46 @@ module arn_qm_expand
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  class_mask_t  [NUM_DEST-1:0]                              express_map;
-  class_mask_t  [NUM_DEST-1:0]                              reserved_map_q;
-  class_mask_t  [NUM_DEST-1:0]                              express_map_q;
-  class_mask_t  [NUM_DEST-1:0]                              preempt_map_q;
+  class_mask_t   [NUM_DEST-1:0]                             express_map;
+  class_mask_t   [NUM_DEST-1:0]                             reserved_map_q;
+  class_mask_t   [NUM_DEST-1:0]                             express_map_q;
+  class_mask_t   [NUM_DEST-1:0]                             preempt_map_q;
 
   // frame FIFOs
   qm_frame_t                                                frame_in;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]                        fifo_wr_mask;
-  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_valid;
-  logic         [NUM_COPY_FIFOS-1:0]                        fifo_wr_ready;
-  logic         [NUM_COPY_FIFOS-1:0]                        fifo_push;
-  logic         [NUM_COPY_FIFOS-1:0]                        fifo_pop;
-  entry_t       [NUM_COPY_FIFOS-1:0]                        wr_ptr_q;
-  entry_t       [NUM_COPY_FIFOS-1:0]                        rd_ptr_q;
-  frame_level_t [NUM_COPY_FIFOS-1:0]                        level_q;
-  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_mask_q;
-  port_mask_t   [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  copy_clear;
-  tclass_t      [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0]  entry_class_q;
-  entry_mask_t  [NUM_COPY_FIFOS-1:0]                        age_upper;
-  port_mask_t   [NUM_COPY_FIFOS-1:0]                        head_mask;
-  logic         [NUM_COPY_FIFOS-1:0]                        head_picked;
-  qm_frame_t    [NUM_COPY_FIFOS-1:0]                        entry_data;
+  port_mask_t    [NUM_COPY_FIFOS-1:0]                       fifo_wr_mask;
+  logic          [NUM_COPY_FIFOS-1:0]                       fifo_wr_valid;
+  logic          [NUM_COPY_FIFOS-1:0]                       fifo_wr_ready;
+  logic          [NUM_COPY_FIFOS-1:0]                       fifo_push;
+  logic          [NUM_COPY_FIFOS-1:0]                       fifo_pop;
+  entry_t        [NUM_COPY_FIFOS-1:0]                       wr_ptr_q;
+  entry_t        [NUM_COPY_FIFOS-1:0]                       rd_ptr_q;
+  frame_level_t  [NUM_COPY_FIFOS-1:0]                       level_q;
+  port_mask_t    [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_mask_q;
+  port_mask_t    [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] copy_clear;
+  tclass_t       [NUM_COPY_FIFOS-1:0][FRAME_FIFO_DEPTH-1:0] entry_class_q;
+  entry_mask_t   [NUM_COPY_FIFOS-1:0]                       age_upper;
+  port_mask_t    [NUM_COPY_FIFOS-1:0]                       head_mask;
+  logic          [NUM_COPY_FIFOS-1:0]                       head_picked;
+  qm_frame_t     [NUM_COPY_FIFOS-1:0]                       entry_data;
 
   // queue choice per port
-  class_mask_t  [NUM_DEST-1:0]                              reserved_held;
-  class_mask_t  [NUM_DEST-1:0]                              express_held;
-  class_mask_t  [NUM_DEST-1:0]                              reserved_arriving;
-  class_mask_t  [NUM_DEST-1:0]                              express_arriving;
+  class_mask_t   [NUM_DEST-1:0]                             reserved_held;
+  class_mask_t   [NUM_DEST-1:0]                             express_held;
+  class_mask_t   [NUM_DEST-1:0]                             reserved_arriving;
+  class_mask_t   [NUM_DEST-1:0]                             express_arriving;
   logic                                                     reserved_first;
-  logic         [NUM_DEST-1:0]                              select_valid;
-  tclass_t      [NUM_DEST-1:0]                              select_class;
-  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo;
-  logic         [NUM_DEST-1:0]                              rest_valid;
-  tclass_t      [NUM_DEST-1:0]                              rest_class;
-  copy_fifo_t   [NUM_DEST-1:0]                              rest_fifo;
-  logic         [NUM_DEST-1:0]                              select_valid_q;
-  tclass_t      [NUM_DEST-1:0]                              select_class_q;
-  copy_fifo_t   [NUM_DEST-1:0]                              select_fifo_q;
+  logic          [NUM_DEST-1:0]                             reserved_turn_q;
+  logic          [NUM_DEST-1:0]                             reserved_turn_next;
+  queue_choice_t [NUM_DEST-1:0]                             choice_kept;
+  queue_choice_t [NUM_DEST-1:0]                             choice_picked;
+  queue_choice_t [NUM_DEST-1:0]                             choice_emptied;
+  queue_choice_t [NUM_DEST-1:0]                             choice_q;
 
   // copy pick
-  entry_mask_t  [NUM_DEST-1:0]                              port_match;
-  entry_mask_t  [NUM_DEST-1:0]                              port_entry;
-  entry_t       [NUM_DEST-1:0]                              port_index;
+  entry_mask_t   [NUM_DEST-1:0]                             port_match;
+  entry_mask_t   [NUM_DEST-1:0]                             port_entry;
+  entry_t        [NUM_DEST-1:0]                             port_index;
   port_mask_t                                               port_single;
   port_mask_t                                               port_early;
   logic                                                     pick_early;
@@ -124,21 +123,22 @@ module arn_qm_expand
 
   // Reserved copies of a class the port does not preempt, then express
   // copies, then reserved copies of a preemptable class, highest class first
-  // in each. Preemptable reserved copies go ahead of express copies while
-  // the reserved FIFO is filling, so that express load cannot hold an entry
-  // at its head until its room is gone.
-  function automatic logic [CLASS_W+2:0] choose_queue(class_mask_t reserved, class_mask_t express,
-                                                       class_mask_t preempt, logic filling);
+  // in each. While the reserved FIFO is filling, a port with copies of the
+  // last two groups takes them in turn. Express load then cannot hold an
+  // entry at the reserved FIFO's head until its room is gone, and an express
+  // copy waits for at most one preemptable reserved copy of its port.
+  function automatic queue_choice_t choose_queue(class_mask_t reserved, class_mask_t express,
+                                                 class_mask_t preempt, logic reserved_turn);
+    queue_choice_t choice;
+    choice = CHOICE_NONE;
     if ((reserved & ~preempt) != '0) begin
-      return {1'b1, top_class(reserved & ~preempt), COPY_RESERVED};
-    end else if (filling && (reserved != '0)) begin
-      return {1'b1, top_class(reserved), COPY_RESERVED};
+      choice = '{valid: 1'b1, preempted: 1'b0, tclass: top_class(reserved & ~preempt), fifo: COPY_RESERVED};
+    end else if ((reserved != '0) && (reserved_turn || (express == '0))) begin
+      choice = '{valid: 1'b1, preempted: 1'b1, tclass: top_class(reserved), fifo: COPY_RESERVED};
     end else if (express != '0) begin
-      return {1'b1, top_class(express), COPY_EXPRESS};
-    end else if (reserved != '0) begin
-      return {1'b1, top_class(reserved), COPY_RESERVED};
+      choice = '{valid: 1'b1, preempted: 1'b0, tclass: top_class(express), fifo: COPY_EXPRESS};
     end
-    return {1'b0, tclass_t'(0), COPY_EXPRESS};
+    return choice;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -301,44 +301,59 @@ module arn_qm_expand
 
   assign reserved_first = (level_q[COPY_RESERVED] >= FRAME_LEVEL_W'(FILLING_LEVEL));
 
-  // Each port's choice is made with its present queue and without it. The
-  // second is kept when this cycle's pick takes that queue's last copy, so
-  // the registered choice is always exact and no cycle is lost.
+  // A pick of an express copy gives the next turn to group 3, a pick of a
+  // preemptable reserved copy gives it to express.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
+      if (choice_q[p].fifo == COPY_EXPRESS) begin
+        reserved_turn_next[p] = 1'b1;
+      end else if (choice_q[p].preempted) begin
+        reserved_turn_next[p] = 1'b0;
+      end else begin
+        reserved_turn_next[p] = reserved_turn_q[p];
+      end
+    end
+  end
+
+  // Each port's choice is made for the three outcomes of this cycle's pick:
+  // the port not picked, picked with copies left in its queue, and picked
+  // for the queue's last copy. The pick only steers the final mux, so the
+  // registered choice is always exact and no cycle is lost.
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      class_mask_t reserved_all;
+      class_mask_t express_all;
       class_mask_t reserved_rest;
       class_mask_t express_rest;
+      reserved_all  = reserved_held[p] | reserved_arriving[p];
+      express_all   = express_held[p] | express_arriving[p];
       reserved_rest = reserved_held[p];
       express_rest  = express_held[p];
-      if (select_fifo_q[p] == COPY_RESERVED) begin
-        reserved_rest[select_class_q[p]] = 1'b0;
+      if (choice_q[p].fifo == COPY_RESERVED) begin
+        reserved_rest[choice_q[p].tclass] = 1'b0;
       end else begin
-        express_rest[select_class_q[p]] = 1'b0;
+        express_rest[choice_q[p].tclass] = 1'b0;
       end
-      {select_valid[p], select_class[p], select_fifo[p]}
-        = choose_queue(reserved_held[p] | reserved_arriving[p], express_held[p] | express_arriving[p],
-                       preempt_map_q[p], reserved_first);
-      {rest_valid[p], rest_class[p], rest_fifo[p]}
-        = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
-                       preempt_map_q[p], reserved_first);
+      choice_kept[p]    = choose_queue(reserved_all, express_all, preempt_map_q[p],
+                                       reserved_first && reserved_turn_q[p]);
+      choice_picked[p]  = choose_queue(reserved_all, express_all, preempt_map_q[p],
+                                       reserved_first && reserved_turn_next[p]);
+      choice_emptied[p] = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
+                                       preempt_map_q[p], reserved_first && reserved_turn_next[p]);
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      select_valid_q <= '0;
-      select_class_q <= '0;
-      select_fifo_q  <= {NUM_DEST{COPY_EXPRESS}};
+      choice_q        <= {NUM_DEST{CHOICE_NONE}};
+      reserved_turn_q <= '1;
     end else begin
       for (int p = 0; p < NUM_DEST; p++) begin
-        if (pick_go && pick_onehot[p] && port_single[p]) begin
-          select_valid_q[p] <= rest_valid[p];
-          select_class_q[p] <= rest_class[p];
-          select_fifo_q[p]  <= rest_fifo[p];
+        if (pick_go && pick_onehot[p]) begin
+          choice_q[p]        <= port_single[p] ? choice_emptied[p] : choice_picked[p];
+          reserved_turn_q[p] <= reserved_turn_next[p];
         end else begin
-          select_valid_q[p] <= select_valid[p];
-          select_class_q[p] <= select_class[p];
-          select_fifo_q[p]  <= select_fifo[p];
+          choice_q[p]        <= choice_kept[p];
         end
       end
     end
@@ -353,10 +368,10 @@ module arn_qm_expand
       entry_mask_t upper;
       entry_mask_t pool;
       for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
-        port_match[p][e] = select_valid_q[p] && copy_mask_q[select_fifo_q[p]][e][p]
-                           && (entry_class_q[select_fifo_q[p]][e] == select_class_q[p]);
+        port_match[p][e] = choice_q[p].valid && copy_mask_q[choice_q[p].fifo][e][p]
+                           && (entry_class_q[choice_q[p].fifo][e] == choice_q[p].tclass);
       end
-      upper          = port_match[p] & age_upper[select_fifo_q[p]];
+      upper          = port_match[p] & age_upper[choice_q[p].fifo];
       pool           = (upper != '0) ? upper : port_match[p];
       port_entry[p]  = pool & (~pool + 1'b1);
       port_early[p]  = (port_match[p] != '0);
@@ -401,7 +416,7 @@ module arn_qm_expand
       pick_fifo  = COPY_BULK;
       pick_entry = '0;
       for (int p = 0; p < NUM_DEST; p++) begin
-        pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & select_fifo_q[p]));
+        pick_fifo  = copy_fifo_t'(pick_fifo | ({2{pick_onehot[p]}} & choice_q[p].fifo));
         pick_entry = pick_entry | ({ENTRY_W{pick_onehot[p]}} & port_index[p]);
       end
     end
@@ -415,7 +430,7 @@ module arn_qm_expand
           if (f == int'(COPY_BULK)) begin
             copy_clear[f][e][p] = pick_go && !pick_early && bulk_first[p] && (bulk_entry == entry_t'(e));
           end else begin
-            copy_clear[f][e][p] = pick_go && pick_onehot[p] && (select_fifo_q[p] == copy_fifo_t'(f))
+            copy_clear[f][e][p] = pick_go && pick_onehot[p] && (choice_q[p].fifo == copy_fifo_t'(f))
                                   && port_entry[p][e];
           end
         end

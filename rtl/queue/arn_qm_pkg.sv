@@ -58,6 +58,16 @@ package arn_qm_pkg;
   } qm_frame_t;
 
   // ---------------------------------------------------------------------------
+  // Queue offered by one port to the copy pick
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       valid;
+    logic       preempted;                                     // reserved, class set in PMAC_MASK
+    tclass_t    tclass;
+    copy_fifo_t fifo;
+  } queue_choice_t;
+
+  // ---------------------------------------------------------------------------
   // One copy, ready to link
   // ---------------------------------------------------------------------------
   typedef struct packed {

@@ -17,6 +17,8 @@ module tb_qm;
   localparam int FIFO_DEPTH    = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
   localparam int LINK_LIMIT    = 6;                            // reserved or express copy, cycles to its head
   localparam int ROUND_LIMIT   = 8 + 2 * NUM_DEST;             // the same behind a round of all ports
+  localparam int TURN_LIMIT    = ROUND_LIMIT + 2 * NUM_DEST;   // the same behind one more turn of its port
+  localparam int FILLING_LEVEL = (2 * NUM_PORTS + 1) / 2;      // reserved FIFO level of the turns
   localparam int ROOM_LEVEL    = FIFO_DEPTH - ROOM_MARGIN;     // highest level with room
   localparam int MIN_DATA      = 60;                           // padded length before the FCS
 
@@ -1147,6 +1149,166 @@ module tb_qm;
     idle(8);
   endtask
 
+  // Copies of preemptable reserved class 6 to the egress port, in flight or
+  // waiting in the frame FIFO
+  function automatic int preempted_waiting(int port);
+    int n = model_q[port][6].size() - int'(dut.count_q[port][6]);
+    for (int i = 0; i < ADMIT_DELAY; i++) begin
+      if (pend_valid[i] && pend_rec[i].reserved_mask[port]) n++;
+    end
+    return n;
+  endfunction
+
+  // Class 6 is reserved and preemptable at the egress port only. Three
+  // class-6 broadcasts from each port but the egress and the source port
+  // complete one a cycle, then a class-5 unicast to the egress port follows
+  // while the reserved FIFO holds the filling level or more. It may wait for
+  // one of the class-6 copies to its port, not for all of them.
+  task automatic case_express_behind_preempted();
+    localparam int TRIALS      = 4;
+    localparam int EGRESS_PORT = 1;
+    localparam int SOURCE_PORT = 2;
+    logic [31:0]   d;
+    logic          e;
+    frame_record_t rec;
+    port_mask_t    bcast;
+    int            ahead;
+    int            level;
+    int            waited;
+    int            worst;
+
+    worst = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      sch_qm_pmac_mask = '0;
+      sch_qm_pmac_mask[EGRESS_PORT] = 8'h4F;
+      idle(8);
+      req_idle_max  = 0;
+      allow_discard = 1'b0;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p != EGRESS_PORT);
+      if (fifo_of(EGRESS_PORT, 6) != COPY_RESERVED || !sch_qm_pmac_mask[EGRESS_PORT][6]
+          || fifo_of(EGRESS_PORT, 5) != COPY_EXPRESS) begin
+        fail("express behind preempted case configuration");
+      end
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (i == EGRESS_PORT || i == SOURCE_PORT) continue;
+        bcast           = '1;
+        bcast[i]        = 1'b0;
+        bcast[CPU_PORT] = 1'b0;
+        for (int n = 0; n < 3; n++) begin
+          rec = make_frame(6, bcast);
+          rec.ingress_port = port_t'(i);
+          offer(rec);
+        end
+      end
+      idle(trial);
+      rec = make_frame(5, port_mask_t'(1) << EGRESS_PORT);
+      rec.ingress_port = port_t'(SOURCE_PORT);
+      offer(rec);
+      ahead  = preempted_waiting(EGRESS_PORT);
+      level  = 0;
+      waited = 0;
+      while (!qm_sch_head_valid[EGRESS_PORT][5] && waited <= 400) begin
+        @(negedge clk);
+        waited++;
+        if (waited == ADMIT_DELAY + 1) level = int'(dut.fifo_level[COPY_RESERVED]);
+      end
+      waited -= ADMIT_DELAY;
+      $display("case express behind preempted: %0d class-6 copies to its port ahead, reserved FIFO %0d frames, class-5 copy at its head %0d cycles after delivery, limit %0d",
+               ahead, level, waited, TURN_LIMIT);
+      if (level < FILLING_LEVEL) fail("reserved FIFO below its filling level at the express delivery");
+      if (ahead < 4) fail("too few class-6 copies to the egress port ahead of the express copy");
+      if (waited > TURN_LIMIT) fail("express copy waited for more than one preemptable reserved copy");
+      if (waited > worst) worst = waited;
+      drain();
+    end
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    idle(8);
+    reg_access(1'b0, REG_ERRORS, '0, d, e);
+    if (d[0]) fail("frame FIFO overflow behind preempted copies");
+    $display("case express behind preempted: worst %0d cycles of %0d", worst, TURN_LIMIT);
+  endtask
+
+  // A class-6 unicast, reserved and preemptable at the egress port, heads
+  // the reserved FIFO while express class-5 frames to that port and three
+  // others arrive in every free cycle, more than expansion takes. Class-7
+  // unicasts to other ports pile up behind it until the FIFO reaches its
+  // filling level, after which the class-6 copy must reach its queue head
+  // within one more turn of its port, and no reserved copy may be refused.
+  task automatic case_preempted_head_under_express();
+    localparam int TRIALS        = 3;
+    localparam int EGRESS_PORT   = 1;
+    localparam int RESERVED_GAP  = 6;
+    port_mask_t  single;
+    port_mask_t  express_ports;
+    longint      refused_before;
+    int          crossed;
+    int          waited;
+    int          worst;
+    int          express_dry;
+    int          i;
+    logic [31:0] d;
+    logic        e;
+
+    worst = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+      single        = port_mask_t'(1) << EGRESS_PORT;
+      express_ports = single | port_mask_t'('b111) << 3;
+      sch_qm_pmac_mask = '0;
+      for (int p = 0; p < NUM_DEST; p++) begin
+        if (express_ports[p]) sch_qm_pmac_mask[p] = 8'h4F;
+      end
+      idle(8);
+      req_idle_max  = 0;
+      allow_discard = 1'b0;
+      for (int p = 0; p < NUM_DEST; p++) req_enable[p] = (p != EGRESS_PORT);
+      if (fifo_of(EGRESS_PORT, 6) != COPY_RESERVED || fifo_of(EGRESS_PORT, 5) != COPY_EXPRESS
+          || fifo_of(2, 7) != COPY_RESERVED || sch_qm_pmac_mask[2] != '0) begin
+        fail("preempted head case configuration");
+      end
+      refused_before = copies_refused[COPY_RESERVED];
+
+      // express load first, then the class-6 frame at the reserved head
+      repeat (2 * FIFO_DEPTH) offer(make_frame(5, express_ports));
+      if (dut.fifo_level[COPY_RESERVED] != 0) fail("reserved FIFO not empty before the class-6 frame");
+      offer(make_frame(6, single));
+
+      crossed     = -1;
+      waited      = 0;
+      express_dry = 0;
+      i           = 0;
+      while (!qm_sch_head_valid[EGRESS_PORT][6] && i < 2000) begin
+        if (i % RESERVED_GAP == RESERVED_GAP - 1) begin
+          offer(make_frame(7, port_mask_t'(1) << (2 + (i / RESERVED_GAP) % (NUM_PORTS - 2))));
+        end else begin
+          offer(make_frame(5, express_ports));
+        end
+        if (model_q[EGRESS_PORT][5].size() <= int'(dut.count_q[EGRESS_PORT][5])) express_dry++;
+        if (crossed < 0 && int'(dut.fifo_level[COPY_RESERVED]) >= FILLING_LEVEL) crossed = i;
+        i++;
+      end
+      waited = (crossed < 0) ? i : i - crossed;
+      $display("case preempted head under express: trial %0d, reserved FIFO at %0d frames after %0d cycles, class-6 copy at its head %0d cycles later, limit %0d",
+               trial, FILLING_LEVEL, crossed, waited, TURN_LIMIT);
+      if (crossed < 0) fail("reserved FIFO never reached its filling level");
+      if (express_dry != 0) fail("express copies to the egress port ran out during the wait");
+      if (waited > TURN_LIMIT) fail("preemptable reserved head waited behind express copies");
+      if (copies_refused[COPY_RESERVED] != refused_before) fail("reserved copies refused behind a preemptable head");
+      if (waited > worst) worst = waited;
+      idle(trial);
+      drain();
+    end
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    idle(8);
+    reg_access(1'b0, REG_ERRORS, '0, d, e);
+    if (d[0]) fail("frame FIFO overflow behind a preemptable head");
+    $display("case preempted head under express: worst %0d cycles of %0d", worst, TURN_LIMIT);
+  endtask
+
   // Every descriptor is taken with no dequeue, links stop, and all return.
   task automatic case_pool_exhaustion();
     logic [31:0] d;
@@ -1256,6 +1418,8 @@ module tb_qm;
     case_mask_write_at_threshold();
     case_burst_ahead();
     case_reserved_under_flood();
+    case_express_behind_preempted();
+    case_preempted_head_under_express();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
