@@ -610,6 +610,15 @@ not fixed.
   58 at twelve ports (Arnhem-TSN Queue Manager, section 2.3) is derived. The
   unit case preempted head under express runs one head behind express
   copies, not that bound (``make unit-qm``).
+* Under an express flood to every port, a port takes two reserved copies of
+  a preemptable class for each express copy (Arnhem-TSN Queue Manager,
+  section 2.3), which is not enough at twelve ports for a reserved broadcast
+  at the 64-byte line rate while every port dequeues in every free access
+  cycle. The unit case reserved under flood with class-6 broadcasts, compiled
+  with the twelve-port defines (not a make target, seed 1), refuses 408 of
+  2,300 reserved copies, and 23 when group 3 goes first for every pick while
+  the FIFO is filling. The eight-port build refuses none (``make unit-qm``).
+  This load was not run at the top level.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327
@@ -626,8 +635,9 @@ not fixed.
   An express copy that one reserved copy of a class preempted at its port
   goes ahead of, at its head by cycle ``n + 8 + 4 x NUM_DEST``, waits one
   round more, and for it they exceed the target by 56.3 ns at eight ports
-  and by 145.2 ns at twelve. These figures are derived from the documents
-  and not run. The worst
+  and by 145.2 ns at twelve. Behind two such copies, while other express
+  copies to its port wait, they exceed it by 96.3 ns and 203.0 ns. These
+  figures are derived from the documents and not run. The worst
   measured residence is 175.5 ns (``make top-default.residence_busy``) and
   226.4 ns at twelve ports behind 132 bulk copies (``make
   top-large.residence_burst``). With every other port transmitting, the

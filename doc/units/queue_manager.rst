@@ -110,19 +110,22 @@ Group Copies to the port
 
 While the reserved FIFO holds ``(2 x NUM_PORTS + 1) / 2`` frames or more (8
 in the default build, 12 in the twelve-port build), a port that has copies of
-both groups 2 and 3 takes them in turn. It offers group 3 unless its last
-pick of either group was of group 3, and after reset group 3 has the turn.
-Below that level group 2 goes first. The turns keep express load from
-holding an entry of group 3 at the head of the reserved FIFO, where with the
-finished entries behind it it would take the room of reserved copies
-(section 2.2). A copy of group 3 cannot go on the line ahead of an express
-frame of its port, so it is given no more than every second turn.
+both groups 2 and 3 offers group 3 for one pick after each express pick, and
+for two while express copies to it wait in two entries of the express FIFO
+or more. After reset group 3 goes first, and below that level group 2 goes
+first. The turns keep express load from holding an entry of group 3 at the
+head of the reserved FIFO, where with the finished entries behind it it
+would take the room of reserved copies (section 2.2). A copy of group 3
+cannot go on the line ahead of an express frame of its port, so it goes
+first for only a few picks. The second pick keeps two thirds of a port's
+picks for group 3 under an express flood, so that a reserved broadcast at
+the 64-byte line rate finds room in the default build (section 8).
 
 The choice is registered. It is made for each outcome of the pick in the
 same cycle, the port not picked, picked with copies of its queue left, and
 picked for the last one, so the pick that takes the last copy of a queue
 hands over to the next queue in the following cycle and a pick of group 2
-or 3 passes the turn at once. One of the ports that offer a copy is
+or 3 counts for the turns at once. One of the ports that offer a copy is
 picked a cycle, round robin. While no port offers one, the bulk FIFO is
 expanded in delivery order, lowest port first, from its head entry, or from
 the entry behind it once the head is done but not yet freed. The pick is
@@ -148,14 +151,17 @@ of an earlier group, also those that arrive while it waits. For an express
 frame they are reserved frames of express classes to the same port, express
 frames of higher classes and older express frames of its own class, and,
 while the reserved FIFO is filling, one reserved frame of a preemptable class
-to the same port ahead of each of these and of the frame itself. Its
-expansion wait therefore depends neither on the traffic to other ports nor on
-lower express classes, and the preemptable reserved frames to its own port
-at most double it. An express copy that its port would offer at
-once but for one copy of group 3 is linked after at most ``2 x NUM_DEST + 1``
-other copies and shows by cycle ``n + 8 + 4 x NUM_DEST``, 44 cycles
-(97.8 ns) in the default build and 60 cycles (133.3 ns) in the twelve-port
-build.
+to the same port ahead of each of these and of the frame itself, or two while
+other express frames to the port wait. Its expansion wait therefore depends
+neither on the traffic to other ports nor on lower express classes. An
+express copy that its port would offer at once but for copies of group 3 is
+linked after at most ``2 x NUM_DEST + 1`` other copies when no other express
+copy to its port waits, and shows by cycle ``n + 8 + 4 x NUM_DEST``, 44
+cycles (97.8 ns) in the default build and 60 cycles (133.3 ns) in the
+twelve-port build. While other express copies to its port wait, it is linked
+after at most ``3 x NUM_DEST + 1`` and shows by cycle ``n + 8 + 6 x
+NUM_DEST``, 62 cycles (137.8 ns) in the default build and 86 cycles
+(191.1 ns) in the twelve-port build.
 
 For example, in the twelve-port build, ten 64-byte broadcasts to every port
 but the egress port that complete just before a class-4 unicast put 100
@@ -419,8 +425,9 @@ linked, with no copy of an earlier group or a higher class of its group to
 that port waiting and no older copy of its queue, and a bulk copy only while
 no reserved or express copy waits. The checker keeps each port's turn
 between groups 2 and 3 from the picks, and it asserts that an express copy
-waits for at most one copy of group 3 of its port and, while the reserved
-FIFO is filling, a copy of group 3 for at most one express copy. The run
+waits for at most one copy of group 3 of its port, or two while other
+express copies to the port wait, and, while the reserved FIFO is filling, a
+copy of group 3 for at most one express copy. The run
 fails unless head lengths of every VLAN action and padded heads have been
 checked. The cases are listed below.
 
@@ -478,15 +485,19 @@ burst ahead             PMAC_MASK 0x01 on every port and dequeues on every
 reserved under flood    PMAC_MASK 0x4F on every port, so class 6 is reserved
                         and preemptable, every port dequeueing, and a class-5
                         express broadcast every fourth cycle that keeps the
-                        express FIFO at its threshold. Class-6 unicasts to
-                        one port and class-7 unicasts to another, each every
-                        30 cycles, are never refused
+                        express FIFO at its threshold. Class-6 frames and
+                        class-7 unicasts to another port, each every 30
+                        cycles, are never refused, in one run with class-6
+                        unicasts to one port and in one with class-6
+                        broadcasts to the ports of the flood
 express behind          PMAC_MASK 0x4F at one port, three class-6 broadcasts
 preempted               from each of six other ports, then a class-5 unicast
                         to it with the reserved FIFO at its filling level or
                         above, at four offsets. The unicast reaches its queue
                         head within the bound of section 2.3 behind one copy
-                        of group 3 (44 cycles)
+                        of group 3 (44 cycles). Then two unicasts in a row
+                        at two offsets, the first of which reaches its head
+                        within the bound behind two (62 cycles)
 preempted head under    PMAC_MASK 0x4F at four ports and class-5 frames to
 express                 them in every free cycle. A class-6 unicast to one of
                         them heads the reserved FIFO, class-7 unicasts to
@@ -494,6 +505,13 @@ express                 them in every free cycle. A class-6 unicast to one of
                         copy reaches its queue head within 44 cycles of the
                         FIFO reaching its filling level, with no reserved
                         copy refused
+turns at one port       PMAC_MASK 0xCF at one port, the only one with copies
+                        in the frame FIFOs. A class-6 unicast heads the
+                        reserved FIFO, class-7 unicasts behind it hold the
+                        FIFO above its filling level, and class-5 unicasts
+                        every second to fourth cycle, with the port picked in
+                        consecutive cycles, reach their queue heads within 44
+                        cycles
 timestamp overflow      70 copies to one CPU queue, the last six with
                         timestamp 0, TS_LOST set and cleared
 pool exhaustion         One copy linked every cycle, expansion stops with the

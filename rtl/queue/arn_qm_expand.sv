@@ -74,8 +74,11 @@ module arn_qm_expand
   class_mask_t   [NUM_DEST-1:0]                             reserved_arriving;
   class_mask_t   [NUM_DEST-1:0]                             express_arriving;
   logic                                                     reserved_first;
-  logic          [NUM_DEST-1:0]                             reserved_turn_q;
-  logic          [NUM_DEST-1:0]                             reserved_turn_next;
+  logic          [NUM_DEST-1:0]                             express_crowded;
+  logic          [NUM_DEST-1:0][1:0]                        reserved_run_q;
+  logic          [NUM_DEST-1:0][1:0]                        reserved_run_next;
+  logic          [NUM_DEST-1:0]                             reserved_ahead;
+  logic          [NUM_DEST-1:0]                             reserved_ahead_next;
   queue_choice_t [NUM_DEST-1:0]                             choice_kept;
   queue_choice_t [NUM_DEST-1:0]                             choice_picked;
   queue_choice_t [NUM_DEST-1:0]                             choice_emptied;
@@ -123,17 +126,19 @@ module arn_qm_expand
 
   // Reserved copies of a class the port does not preempt, then express
   // copies, then reserved copies of a preemptable class, highest class first
-  // in each. While the reserved FIFO is filling, a port with copies of the
-  // last two groups takes them in turn. Express load then cannot hold an
-  // entry at the reserved FIFO's head until its room is gone, and an express
-  // copy waits for at most one preemptable reserved copy of its port.
+  // in each. While the reserved FIFO is filling, preemptable reserved copies
+  // go ahead of express copies for one pick after each express pick, or for
+  // CROWDED_RUN picks while more express copies to the port wait. Express
+  // load then cannot hold an entry at the reserved FIFO's head until its
+  // room is gone, and an express copy waits for few reserved copies that
+  // cannot go on the line before it.
   function automatic queue_choice_t choose_queue(class_mask_t reserved, class_mask_t express,
-                                                 class_mask_t preempt, logic reserved_turn);
+                                                 class_mask_t preempt, logic preempted_first);
     queue_choice_t choice;
     choice = CHOICE_NONE;
     if ((reserved & ~preempt) != '0) begin
       choice = '{valid: 1'b1, preempted: 1'b0, tclass: top_class(reserved & ~preempt), fifo: COPY_RESERVED};
-    end else if ((reserved != '0) && (reserved_turn || (express == '0))) begin
+    end else if ((reserved != '0) && (preempted_first || (express == '0))) begin
       choice = '{valid: 1'b1, preempted: 1'b1, tclass: top_class(reserved), fifo: COPY_RESERVED};
     end else if (express != '0) begin
       choice = '{valid: 1'b1, preempted: 1'b0, tclass: top_class(express), fifo: COPY_EXPRESS};
@@ -301,17 +306,33 @@ module arn_qm_expand
 
   assign reserved_first = (level_q[COPY_RESERVED] >= FRAME_LEVEL_W'(FILLING_LEVEL));
 
-  // A pick of an express copy gives the next turn to group 3, a pick of a
-  // preemptable reserved copy gives it to express.
+  // Express copies to a port in two entries or more, one of them arriving
+  always_comb begin
+    for (int p = 0; p < NUM_DEST; p++) begin
+      logic [FRAME_FIFO_DEPTH:0] present;
+      for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
+        present[e] = copy_mask_q[COPY_EXPRESS][e][p];
+      end
+      present[FRAME_FIFO_DEPTH] = fifo_push[COPY_EXPRESS] && fifo_wr_mask[COPY_EXPRESS][p];
+      express_crowded[p] = ((present & (present - 1'b1)) != '0);
+    end
+  end
+
+  // Preemptable reserved copies picked since the port's last express pick,
+  // up to CROWDED_RUN. A pick of group 1 leaves the count.
   always_comb begin
     for (int p = 0; p < NUM_DEST; p++) begin
       if (choice_q[p].fifo == COPY_EXPRESS) begin
-        reserved_turn_next[p] = 1'b1;
-      end else if (choice_q[p].preempted) begin
-        reserved_turn_next[p] = 1'b0;
+        reserved_run_next[p] = '0;
+      end else if (choice_q[p].preempted && (reserved_run_q[p] != 2'(CROWDED_RUN))) begin
+        reserved_run_next[p] = reserved_run_q[p] + 1'b1;
       end else begin
-        reserved_turn_next[p] = reserved_turn_q[p];
+        reserved_run_next[p] = reserved_run_q[p];
       end
+      reserved_ahead[p]      = reserved_first
+                               && (reserved_run_q[p] < (express_crowded[p] ? 2'(CROWDED_RUN) : 2'd1));
+      reserved_ahead_next[p] = reserved_first
+                               && (reserved_run_next[p] < (express_crowded[p] ? 2'(CROWDED_RUN) : 2'd1));
     end
   end
 
@@ -334,24 +355,22 @@ module arn_qm_expand
       end else begin
         express_rest[choice_q[p].tclass] = 1'b0;
       end
-      choice_kept[p]    = choose_queue(reserved_all, express_all, preempt_map_q[p],
-                                       reserved_first && reserved_turn_q[p]);
-      choice_picked[p]  = choose_queue(reserved_all, express_all, preempt_map_q[p],
-                                       reserved_first && reserved_turn_next[p]);
+      choice_kept[p]    = choose_queue(reserved_all, express_all, preempt_map_q[p], reserved_ahead[p]);
+      choice_picked[p]  = choose_queue(reserved_all, express_all, preempt_map_q[p], reserved_ahead_next[p]);
       choice_emptied[p] = choose_queue(reserved_rest | reserved_arriving[p], express_rest | express_arriving[p],
-                                       preempt_map_q[p], reserved_first && reserved_turn_next[p]);
+                                       preempt_map_q[p], reserved_ahead_next[p]);
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       choice_q        <= {NUM_DEST{CHOICE_NONE}};
-      reserved_turn_q <= '1;
+      reserved_run_q  <= '0;
     end else begin
       for (int p = 0; p < NUM_DEST; p++) begin
         if (pick_go && pick_onehot[p]) begin
           choice_q[p]        <= port_single[p] ? choice_emptied[p] : choice_picked[p];
-          reserved_turn_q[p] <= reserved_turn_next[p];
+          reserved_run_q[p]  <= reserved_run_next[p];
         end else begin
           choice_q[p]        <= choice_kept[p];
         end

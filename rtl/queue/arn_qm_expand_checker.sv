@@ -38,8 +38,9 @@ module arn_qm_expand_checker
   // class, which bulk copies do not use. Reserved copies of an express class
   // come first, then express copies, then reserved copies of a preemptable
   // class, and bulk copies last. While the reserved FIFO is filling, the
-  // preemptable reserved copies go ahead of the express copies on every
-  // second turn of the port, which the turn model below keeps from the picks.
+  // preemptable reserved copies go ahead of the express copies for one pick
+  // after an express pick, or CROWDED_RUN picks while two express copies or
+  // more wait, which the run model below keeps from the picks.
   int   age      [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic held     [NUM_COPY_FIFOS][FRAME_FIFO_DEPTH];
   logic free_has_copy;
@@ -60,21 +61,24 @@ module arn_qm_expand_checker
     preempt_prev     <= preempt_map_q;
   end
 
-  // turn model
-  logic                        turn_reserved [NUM_DEST];
+  // run model
+  int                          reserved_run [NUM_DEST];
   int                          express_passed [NUM_DEST];
   int                          reserved_passed [NUM_DEST];
   logic                        pick_preempted;
   logic                        pick_express;
   logic                        express_waiting;
+  logic                        express_crowded;
   logic                        preempted_waiting;
+  int                          run_limit;
 
   function automatic int rank(int fifo, int entry);
     if (fifo == int'(COPY_RESERVED)) begin
       if (!preempt_prev[pick_port][entry_class_q[fifo][entry]]) begin
         return 24 + int'(entry_class_q[fifo][entry]);
       end
-      return ((reserved_first_q && turn_reserved[pick_port]) ? 16 : 0) + int'(entry_class_q[fifo][entry]);
+      return ((reserved_first_q && (reserved_run[pick_port] < run_limit)) ? 16 : 0)
+             + int'(entry_class_q[fifo][entry]);
     end
     return (fifo == int'(COPY_EXPRESS)) ? 8 + int'(entry_class_q[fifo][entry]) : -8;
   endfunction
@@ -114,39 +118,46 @@ module arn_qm_expand_checker
     end
     pick_early_first = (pick_fifo != COPY_BULK) || !early_waiting;
     pick_q_held      = held[pick_fifo_q][pick_entry_q];
+  end
 
+  // copies waiting at the picked port
+  always_comb begin
     pick_express      = (pick_fifo == COPY_EXPRESS);
     pick_preempted    = (pick_fifo == COPY_RESERVED)
                         && preempt_prev[pick_port][entry_class_q[COPY_RESERVED][pick_entry]];
     express_waiting   = 1'b0;
+    express_crowded   = 1'b0;
     preempted_waiting = 1'b0;
     for (int e = 0; e < FRAME_FIFO_DEPTH; e++) begin
       if (copy_mask_q[COPY_EXPRESS][e][pick_port]) begin
+        express_crowded = express_crowded || express_waiting;
         express_waiting = 1'b1;
       end
       if (copy_mask_q[COPY_RESERVED][e][pick_port] && preempt_prev[pick_port][entry_class_q[COPY_RESERVED][e]]) begin
         preempted_waiting = 1'b1;
       end
     end
+    run_limit = express_crowded ? CROWDED_RUN : 1;
   end
 
-  // Group 3 has the turn after reset and after an express pick of the port,
-  // express after a pick of group 3. The counts are the picks of one of the
+  // The run is the number of group-3 picks since the port's last express
+  // pick, up to CROWDED_RUN. The passed counts are the picks of one of the
   // two groups since the last pick of the other, made while a copy of the
   // other waited.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int p = 0; p < NUM_DEST; p++) begin
-        turn_reserved[p]   <= 1'b1;
+        reserved_run[p]    <= 0;
         express_passed[p]  <= 0;
         reserved_passed[p] <= 0;
       end
     end else if (pick_go && pick_express) begin
-      turn_reserved[pick_port]   <= 1'b1;
+      reserved_run[pick_port]    <= 0;
       express_passed[pick_port]  <= 0;
       reserved_passed[pick_port] <= reserved_passed[pick_port] + int'(preempted_waiting);
     end else if (pick_go && pick_preempted) begin
-      turn_reserved[pick_port]   <= 1'b0;
+      reserved_run[pick_port]    <= (reserved_run[pick_port] < CROWDED_RUN) ? reserved_run[pick_port] + 1
+                                                                             : CROWDED_RUN;
       express_passed[pick_port]  <= express_passed[pick_port] + int'(express_waiting);
       reserved_passed[pick_port] <= 0;
     end
@@ -216,12 +227,13 @@ module arn_qm_expand_checker
   else $error("pick passed a copy of a higher group or class to the same port");
 
   // An express copy waits for at most one preemptable reserved copy of its
-  // port, and while the reserved FIFO is filling such a copy waits for at
-  // most one express copy.
-  a_express_passed_once :
+  // port, or CROWDED_RUN while more express copies to the port wait, and
+  // while the reserved FIFO is filling such a copy waits for at most one
+  // express copy.
+  a_express_passed_limit :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    pick_go && pick_preempted && express_waiting |-> express_passed[pick_port] == 0)
-  else $error("port %0d passed an express copy twice for preemptable reserved copies", pick_port);
+    pick_go && pick_preempted && express_waiting |-> express_passed[pick_port] < run_limit)
+  else $error("port %0d passed an express copy for more preemptable reserved copies than allowed", pick_port);
 
   a_reserved_passed_once :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -12,6 +12,7 @@ package arn_qm_pkg;
   localparam int ROOM_MARGIN      = 4;                         // admission pipeline
   localparam int FRAME_FIFO_DEPTH = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
   localparam int FRAME_LEVEL_W    = $clog2(FRAME_FIFO_DEPTH + 1);
+  localparam int CROWDED_RUN      = 2;                         // preemptable reserved picks per express pick
   localparam int TS_DEPTH         = 64;                        // per CPU queue
   localparam int TS_AW            = $clog2(TS_DEPTH);
   localparam int TS_RAM_AW        = TS_AW + CLASS_W;

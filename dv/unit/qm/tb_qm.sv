@@ -9,7 +9,7 @@ module tb_qm;
   // ---------------------------------------------------------------------------
   // Test constants
   // ---------------------------------------------------------------------------
-  localparam int SEED          = 7;
+  localparam int SEED          = 7;                            // +seed= overrides
   localparam int WATCHDOG      = 400000;
   localparam int ADMIT_DELAY   = 2;                            // room seen 3 cycles before the frame
   localparam int TS_DEPTH      = 64;
@@ -18,6 +18,7 @@ module tb_qm;
   localparam int LINK_LIMIT    = 6;                            // reserved or express copy, cycles to its head
   localparam int ROUND_LIMIT   = 8 + 2 * NUM_DEST;             // the same behind a round of all ports
   localparam int TURN_LIMIT    = ROUND_LIMIT + 2 * NUM_DEST;   // the same behind one more turn of its port
+  localparam int CROWDED_LIMIT = ROUND_LIMIT + 4 * NUM_DEST;   // the same behind two more turns
   localparam int FILLING_LEVEL = (2 * NUM_PORTS + 1) / 2;      // reserved FIFO level of the turns
   localparam int ROOM_LEVEL    = FIFO_DEPTH - ROOM_MARGIN;     // highest level with room
   localparam int MIN_DATA      = 60;                           // padded length before the FCS
@@ -99,6 +100,7 @@ module tb_qm;
   // Clock, watchdog
   // ---------------------------------------------------------------------------
   longint cycle;
+  int     seed;
 
   initial begin
     clk = 1'b0;
@@ -1096,10 +1098,10 @@ module tb_qm;
 
   // Class 6 is reserved and preemptable at every port, and an express
   // class-5 broadcast every fourth cycle keeps the express FIFO at its
-  // threshold while every port dequeues. Reserved unicasts of class 6 to one
-  // port and of class 7 to another, each every 30 cycles, must never be
-  // refused.
-  task automatic case_reserved_under_flood();
+  // threshold while every port dequeues. Reserved class-6 frames, unicasts
+  // to one port or broadcasts to the ports of the flood, and class-7
+  // unicasts to another port, each every 30 cycles, must never be refused.
+  task automatic case_reserved_under_flood(bit broadcast);
     localparam int CYCLES       = 6000;
     localparam int FLOOD_PERIOD = 4;
     localparam int STREAM_GAP   = 30;
@@ -1128,8 +1130,8 @@ module tb_qm;
       if (i % FLOOD_PERIOD == 0) begin
         offer(make_frame(5, bcast));
       end else if (i % STREAM_GAP == 1) begin
-        offer(make_frame(6, port_mask_t'(1) << 4));
-        offered++;
+        offer(make_frame(6, broadcast ? bcast : port_mask_t'(1) << 4));
+        offered += broadcast ? popcount(bcast) : 1;
       end else if (i % STREAM_GAP == STREAM_GAP / 2 + 1) begin
         offer(make_frame(7, port_mask_t'(1) << 3));
         offered++;
@@ -1138,8 +1140,9 @@ module tb_qm;
       end
       if (int'(dut.fifo_level[COPY_RESERVED]) > peak) peak = int'(dut.fifo_level[COPY_RESERVED]);
     end
-    $display("case reserved under flood: %0d reserved copies offered, %0d refused, reserved FIFO peak %0d of %0d, %0d express copies refused",
-             offered, copies_refused[COPY_RESERVED] - refused_before, peak, FIFO_DEPTH,
+    $display("case reserved under flood (class 6 %s): %0d reserved copies offered, %0d refused, reserved FIFO peak %0d of %0d, %0d express copies refused",
+             broadcast ? "broadcast" : "unicast", offered, copies_refused[COPY_RESERVED] - refused_before,
+             peak, FIFO_DEPTH,
              copies_refused[COPY_EXPRESS] - express_before);
     if (copies_refused[COPY_EXPRESS] == express_before) fail("the express flood never reached its threshold");
     if (copies_refused[COPY_RESERVED] != refused_before) fail("reserved copies refused under an express flood");
@@ -1161,11 +1164,12 @@ module tb_qm;
 
   // Class 6 is reserved and preemptable at the egress port only. Three
   // class-6 broadcasts from each port but the egress and the source port
-  // complete one a cycle, then a class-5 unicast to the egress port follows
-  // while the reserved FIFO holds the filling level or more. It may wait for
-  // one of the class-6 copies to its port, not for all of them.
+  // complete one a cycle, then one class-5 unicast to the egress port, or
+  // two in a row, follows while the reserved FIFO holds the filling level or
+  // more. The first unicast may wait for one of the class-6 copies to its
+  // port, or two when the second follows, not for all of them.
   task automatic case_express_behind_preempted();
-    localparam int TRIALS      = 4;
+    localparam int TRIALS      = 6;
     localparam int EGRESS_PORT = 1;
     localparam int SOURCE_PORT = 2;
     logic [31:0]   d;
@@ -1176,9 +1180,13 @@ module tb_qm;
     int            level;
     int            waited;
     int            worst;
+    int            limit;
+    bit            pair;
 
     worst = 0;
     for (int trial = 0; trial < TRIALS; trial++) begin
+      pair  = (trial >= 4);
+      limit = pair ? CROWDED_LIMIT : TURN_LIMIT;
       for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
       sch_qm_pmac_mask = '0;
       sch_qm_pmac_mask[EGRESS_PORT] = 8'h4F;
@@ -1202,24 +1210,30 @@ module tb_qm;
           offer(rec);
         end
       end
-      idle(trial);
+      idle(trial % 4);
       rec = make_frame(5, port_mask_t'(1) << EGRESS_PORT);
       rec.ingress_port = port_t'(SOURCE_PORT);
       offer(rec);
       ahead  = preempted_waiting(EGRESS_PORT);
       level  = 0;
       waited = 0;
+      if (pair) begin
+        rec = make_frame(5, port_mask_t'(1) << EGRESS_PORT);
+        rec.ingress_port = port_t'(SOURCE_PORT + 1 + trial % 2);
+        offer(rec);
+        waited++;
+      end
       while (!qm_sch_head_valid[EGRESS_PORT][5] && waited <= 400) begin
         @(negedge clk);
         waited++;
         if (waited == ADMIT_DELAY + 1) level = int'(dut.fifo_level[COPY_RESERVED]);
       end
       waited -= ADMIT_DELAY;
-      $display("case express behind preempted: %0d class-6 copies to its port ahead, reserved FIFO %0d frames, class-5 copy at its head %0d cycles after delivery, limit %0d",
-               ahead, level, waited, TURN_LIMIT);
+      $display("case express behind preempted: %0d class-6 copies to its port ahead, reserved FIFO %0d frames, %0s class-5 copy at its head %0d cycles after delivery, limit %0d",
+               ahead, level, pair ? "first of two" : "one", waited, limit);
       if (level < FILLING_LEVEL) fail("reserved FIFO below its filling level at the express delivery");
       if (ahead < 4) fail("too few class-6 copies to the egress port ahead of the express copy");
-      if (waited > TURN_LIMIT) fail("express copy waited for more than one preemptable reserved copy");
+      if (waited > limit) fail("express copy waited for too many preemptable reserved copies");
       if (waited > worst) worst = waited;
       drain();
     end
@@ -1228,7 +1242,7 @@ module tb_qm;
     idle(8);
     reg_access(1'b0, REG_ERRORS, '0, d, e);
     if (d[0]) fail("frame FIFO overflow behind preempted copies");
-    $display("case express behind preempted: worst %0d cycles of %0d", worst, TURN_LIMIT);
+    $display("case express behind preempted: worst %0d cycles", worst);
   endtask
 
   // A class-6 unicast, reserved and preemptable at the egress port, heads
@@ -1309,6 +1323,87 @@ module tb_qm;
     $display("case preempted head under express: worst %0d cycles of %0d", worst, TURN_LIMIT);
   endtask
 
+  // Only the egress port has copies in the frame FIFOs, so it takes every
+  // pick. It preempts classes 6 and 7. While dequeues of queues filled
+  // before on other ports keep the links to every other cycle, express
+  // class-5 unicasts keep a class-6 unicast waiting at the head of the
+  // reserved FIFO until class-7 unicasts behind it bring the FIFO to its
+  // filling level. The dequeues then stop, so the port is picked in
+  // consecutive cycles, and class-5 unicasts arrive every second, third or
+  // fourth cycle while the class-7 copies are linked. Each class-5 copy may
+  // wait for one class-7 copy, so no more than three are ever on their way,
+  // and the FIFO stays at its level until the class-7 copies are done.
+  task automatic case_turns_at_one_port();
+    localparam int EGRESS_PORT = 1;
+    localparam int BACKLOG     = 14;
+    localparam int EXPRESS     = 8;
+    port_mask_t single;
+    port_mask_t others;
+    int         due_index [$];
+    longint     due_cycle [$];
+    int         waited;
+    int         worst;
+    int         lowest;
+    int         guard;
+
+    for (int p = 0; p < NUM_DEST; p++) req_enable[p] = 1'b0;
+    sch_qm_pmac_mask = '0;
+    sch_qm_pmac_mask[EGRESS_PORT] = 8'hCF;
+    idle(8);
+    single = port_mask_t'(1) << EGRESS_PORT;
+    others = port_mask_t'('b1111_1100);
+    if (fifo_of(EGRESS_PORT, 7) != COPY_RESERVED || fifo_of(EGRESS_PORT, 5) != COPY_EXPRESS
+        || fifo_of(2, 1) != COPY_BULK) begin
+      fail("one port case configuration");
+    end
+    repeat (200) offer(make_frame(1, others));
+    while (int'(dut.fifo_level[COPY_BULK]) != 0 || pend_busy()) idle(1);
+    idle(8);
+    req_idle_max  = 0;
+    allow_discard = 1'b0;
+    for (int p = 2; p < NUM_PORTS; p++) req_enable[p] = 1'b1;
+
+    repeat (8) offer(make_frame(5, single));
+    offer(make_frame(6, single));
+    repeat (BACKLOG) offer(make_frame(7, single));
+    for (int p = 2; p < NUM_PORTS; p++) req_enable[p] = 1'b0;
+
+    // the k-th class-5 copy to the port is at its head once k are linked
+    worst  = 0;
+    lowest = FIFO_DEPTH;
+    guard  = 0;
+    for (int i = 0; i < 3 * EXPRESS || (due_index.size() != 0 && guard < 400); i++) begin
+      if (i < 3 * EXPRESS && i % (2 + (i / 6) % 3) == 0) begin
+        int ahead = model_q[EGRESS_PORT][5].size();
+        for (int k = 0; k < ADMIT_DELAY; k++) begin
+          if (pend_valid[k] && pend_rec[k].express_mask[EGRESS_PORT]) ahead++;
+        end
+        due_index.push_back(ahead + 1);
+        due_cycle.push_back(cycle);
+        offer(make_frame(5, single));
+      end else begin
+        idle(1);
+      end
+      if (i >= 3 * EXPRESS) guard++;
+      if (i < 3 * EXPRESS && int'(dut.fifo_level[COPY_RESERVED]) < lowest) begin
+        lowest = int'(dut.fifo_level[COPY_RESERVED]);
+      end
+      while (due_index.size() != 0 && int'(dut.count_q[EGRESS_PORT][5]) >= due_index[0]) begin
+        waited = int'(cycle - due_cycle.pop_front()) - ADMIT_DELAY;
+        void'(due_index.pop_front());
+        if (waited > worst) worst = waited;
+      end
+    end
+    $display("case turns at one port: %0d class-5 copies at their heads within %0d cycles of delivery, limit %0d, reserved FIFO at %0d frames or more",
+             EXPRESS, worst, TURN_LIMIT, lowest);
+    if (due_index.size() != 0) fail("class-5 copy at a port that takes every pick never linked");
+    if (lowest < FILLING_LEVEL) fail("reserved FIFO fell below its filling level");
+    if (worst > TURN_LIMIT) fail("express copy at a port that takes every pick waited for class-7 copies");
+    drain();
+    sch_qm_pmac_mask = '0;
+    idle(8);
+  endtask
+
   // Every descriptor is taken with no dequeue, links stop, and all return.
   task automatic case_pool_exhaustion();
     logic [31:0] d;
@@ -1379,7 +1474,9 @@ module tb_qm;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    void'($urandom(SEED));
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     rst_n              = 1'b0;
     cycle              = 0;
     next_valid         = 1'b0;
@@ -1417,9 +1514,11 @@ module tb_qm;
     case_mask_change();
     case_mask_write_at_threshold();
     case_burst_ahead();
-    case_reserved_under_flood();
+    case_reserved_under_flood(1'b0);
+    case_reserved_under_flood(1'b1);
     case_express_behind_preempted();
     case_preempted_head_under_express();
+    case_turns_at_one_port();
     case_timestamp_overflow();
     case_pool_exhaustion();
     case_random(2000, 0, 1'b0);
