@@ -55,6 +55,17 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
+   * - ``top-large-residence_preempt_reserved``
+     - The class 5 unicast leaves 988.0 to 1,063.2 ns after its last byte,
+       against the limit of 381.1 ns, in all eight trials of seeds 1 to 4
+       (``make top-large.residence_preempt_reserved``). As it completes, the
+       reserved FIFO holds 16 to 19 frames, so the express copy waits behind
+       the 30 class 6 copies to its port (section 4.5). The reserved FIFO
+       also peaks at 27 of its 29 entries, and in two to four of the eight
+       trials of each seed one class 6 broadcast is refused whole at
+       admission (12 copies). Each port's burst is 204 bytes, which a stream meter with a
+       committed burst of that size passes, so the meters of Arnhem-TSN Queue
+       Manager, section 2.3 do not keep the reserved FIFO from filling here.
 
 2 Features not yet built
 ========================
@@ -612,7 +623,8 @@ not fixed.
   section 2.3). A burst of such copies that brings the reserved FIFO to that
   level, eight frames in the default build and twelve at twelve ports, can
   therefore hold an express frame past the residence target, at up to 26
-  cycles (57.8 ns) a copy at twelve ports. This is derived and not run.
+  cycles (57.8 ns) a copy at twelve ports. ``make
+  top-large.residence_preempt_reserved`` measures it (section 1).
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327

@@ -735,6 +735,30 @@ residence_reserved_others As residence_express_others with broadcasts of class 6
                           empty. Same limit.
 ========================= ============================================================ ===============================================
 
+The test of express residence behind reserved copies of a class that the
+egress port preempts runs on the large build. It is listed in the following
+table.
+
+========================== ============================================================ ===============================================
+Test                       Checks                                                       Cover points
+========================== ============================================================ ===============================================
+residence_preempt_reserved Twelve ports, PRIORITY_MASK 0xC0 and every port a tagged     Eight trials, each in its own eighth of the
+                           member of VLAN 1. PMAC_MASK 0x4F and preemption verified on  egress clock period and of 1.5 to 3.5 us into
+                           the egress port only, so class 6 is reserved and preemptable the long frame. An express copy behind 30
+                           there. While a 9,212-byte class 0 frame is on that line,     reserved copies of a class that its port
+                           every port but the egress port and one other sends three     preempts, with the reserved FIFO at or past the
+                           64-byte class 6 broadcasts back to back from 1.5 to 3.5 us   level of Arnhem-TSN Queue Manager, section 2.3.
+                           into the long frame, and the last of each completes in the
+                           40 ns before that port completes a 64-byte class 5 unicast
+                           to the egress port. In each of eight trials the unicast's
+                           residence is within the limit of section 4, ``FIFO_LEVEL``
+                           read as the unicast completes shows (2 x NUM_PORTS + 1) / 2
+                           frames or more in the reserved FIFO, and the 30 class 6
+                           copies to the egress port leave it whole as preemptable
+                           frames. No copy is refused. The other checks are those of
+                           residence_burst.
+========================== ============================================================ ===============================================
+
 The test of express residence while a frame start waits for
 ``FRAME_PORT_LIMIT`` runs on the large and default builds. It is listed in
 the following table.
@@ -847,6 +871,10 @@ frame behind express broadcasts     residence_express_burst (large   copies comp
 Residence of an express frame       residence_express_others,        The limit of section 4 with ten broadcasts
 behind broadcasts to other ports,   residence_reserved_others        to other ports completing in the 40 ns
 in and outside PRIORITY_MASK        (default and large builds)       before it.
+Residence of an express frame       residence_preempt_reserved       The limit of section 4 with 30 reserved
+behind reserved copies of a class   (large build)                    copies to its port of a class that the
+that its port preempts                                               port preempts, and the reserved FIFO at
+                                                                     the level of Queue Manager section 2.3.
 Residence of an express frame       residence_loaded (default and    The limit of section 4 with every other
 with every other port               large builds), residence_starts  port transmitting long frames, or starting
 transmitting                        (large build)                    frames of 64 to 200 bytes.

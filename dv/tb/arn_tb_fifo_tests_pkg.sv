@@ -32,10 +32,11 @@ package arn_tb_fifo_tests_pkg;
   // port to one egress queue must leave in the order in which the port sent
   // them, which is the order of their frame ids.
   class arn_fifo_ledger extends arn_copy_ledger;
-    int     source_port[longint];
-    int     source_class[longint];
-    longint last_id[NUM_PORTS][NUM_DEST][NUM_CLASSES];
-    int     order_errors;
+    int                source_port[longint];
+    int                source_class[longint];
+    bit [NUM_DEST-1:0] preemptable[longint];
+    longint            last_id[NUM_PORTS][NUM_DEST][NUM_CLASSES];
+    int                order_errors;
 
     function new(arn_scoreboard board);
       super.new(board);
@@ -56,6 +57,8 @@ package arn_tb_fifo_tests_pkg;
       super.egress_frame(item);
       if (seen_before || !source_port.exists(id)) return;
       if (!delivered.exists(id) || !delivered[id][item.port]) return;
+      if (!preemptable.exists(id)) preemptable[id] = '0;
+      preemptable[id][item.port] = item.preemptable;
       port   = source_port[id];
       tclass = source_class[id];
       if (id <= last_id[port][item.port][tclass]) begin
@@ -87,6 +90,20 @@ package arn_tb_fifo_tests_pkg;
     endfunction
   endclass
 
+  // Ledger between every BFM and the scoreboard
+  function automatic arn_fifo_ledger attach_fifo_ledger(arn_tb_env env);
+    arn_fifo_ledger ledger;
+    ledger = new(env.scoreboard);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.drivers[p].listener  = ledger;
+      env.monitors[p].listener = ledger;
+    end
+    env.cpu_master.listener     = ledger;
+    env.cpu_slave.listener      = ledger;
+    env.cpu_slave.ready_percent = 100;
+    return ledger;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Flood base: one port floods broadcasts, the others send class 7 unicast
   // ---------------------------------------------------------------------------
@@ -109,14 +126,7 @@ package arn_tb_fifo_tests_pkg;
     endfunction
 
     task attach_ledger();
-      ledger = new(scoreboard);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        env.drivers[p].listener  = ledger;
-        env.monitors[p].listener = ledger;
-      end
-      env.cpu_master.listener     = ledger;
-      env.cpu_slave.listener      = ledger;
-      env.cpu_slave.ready_percent = 100;
+      ledger = attach_fifo_ledger(env);
     endtask
 
     task read_drops(output longint drops[NUM_DEST][NUM_CLASSES]);
@@ -380,6 +390,43 @@ package arn_tb_fifo_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Residence base: preemption verified on the egress port
+  // ---------------------------------------------------------------------------
+  virtual class arn_fifo_residence_test extends arn_test_residence_burst;
+    function new(arn_tb_env test_env);
+      super.new(test_env);
+      long_bytes = LONG_BYTES;
+    endfunction
+
+    // Partner answers the verify
+    task verify_egress();
+      verify_status_e status;
+      env.monitors[egress].answer_verify = 1;
+      env.settings.set_preemption(egress, 1);
+      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
+      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
+                                                  egress, status.name()));
+    endtask
+
+    // Trial t in the t-th slice of the egress clock period
+    function longint trial_phase(int trial);
+      longint slice_ps;
+      slice_ps = XGMII_PERIOD_PS / TRIALS;
+      return trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1);
+    endfunction
+
+    function int max_int(int a, int b);
+      return a > b ? a : b;
+    endfunction
+
+    function string hex_byte(logic [7:0] value);
+      string text;
+      text = $sformatf("%02h", value);
+      return text.toupper();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // residence_reserved_burst: unicast residence behind express broadcasts
   // ---------------------------------------------------------------------------
   // PMAC_MASK 0x01 on every port and preemption on the egress port. While a
@@ -388,40 +435,30 @@ package arn_tb_fifo_tests_pkg;
   // completes a 64-byte unicast to the egress port. The class 1 copies are
   // express copies everywhere. The unicast is class 7 (reserved) or class 4
   // (express).
-  class arn_test_residence_reserved_burst extends arn_test_residence_burst;
+  class arn_test_residence_reserved_burst extends arn_fifo_residence_test;
     int unicast_class;
 
     function new(arn_tb_env test_env, int tclass);
       super.new(test_env);
-      long_bytes       = LONG_BYTES;
       burst_class_low  = 1;
       burst_class_high = 1;
       unicast_class    = tclass;
     endfunction
 
     virtual task run();
-      verify_status_e status;
-      real            worst_ns;
+      real worst_ns;
 
       env.wait_cycles(100);
       learn_stations();
 
       egress = $urandom_range(0, NUM_PORTS - 1);
       for (int p = 0; p < NUM_PORTS; p++) env.settings.set_pmac_mask(p, 8'h01);
-      env.monitors[egress].answer_verify = 1;
-      env.settings.set_preemption(egress, 1);
-      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
-      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
-                                                  egress, status.name()));
+      verify_egress();
 
-      // Each trial in its own slice of the egress clock period
       worst_ns = 0.0;
       for (int trial = 0; trial < TRIALS; trial++) begin
-        real    residence_ns;
-        longint slice_ps;
-        slice_ps = XGMII_PERIOD_PS / TRIALS;
-        burst_trial(trial, unicast_class, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1),
-                    residence_ns);
+        real residence_ns;
+        burst_trial(trial, unicast_class, trial_phase(trial), residence_ns);
         if (residence_ns > worst_ns) worst_ns = residence_ns;
         env.wait_cycles($urandom_range(10, 50));
       end
@@ -448,13 +485,12 @@ package arn_tb_fifo_tests_pkg;
   // broadcasts are class 6 or 7 and PRIORITY_MASK holds the unicast's class
   // too (0xD0 or 0xE0), otherwise they are class 1 to 3 with PRIORITY_MASK
   // 0xC0.
-  class arn_test_residence_others extends arn_test_residence_burst;
+  class arn_test_residence_others extends arn_fifo_residence_test;
     bit reserved_classes;
 
     function new(arn_tb_env test_env, bit reserved);
       super.new(test_env);
       reserved_classes = reserved;
-      long_bytes       = LONG_BYTES;
       burst_vid        = BURST_VLAN;
       burst_class_low  = reserved ? 6 : 1;
       burst_class_high = reserved ? 7 : 3;
@@ -471,18 +507,7 @@ package arn_tb_fifo_tests_pkg;
       return reserved_classes ? PRIORITY_MASK_INIT | 8'(1 << unicast_class) : PRIORITY_MASK_INIT;
     endfunction
 
-    function int max_int(int a, int b);
-      return a > b ? a : b;
-    endfunction
-
-    function string hex_byte(logic [7:0] value);
-      string text;
-      text = $sformatf("%02h", value);
-      return text.toupper();
-    endfunction
-
     virtual task run();
-      verify_status_e    status;
       bit [NUM_DEST-1:0] members;
       logic [31:0]       peak;
       real               worst_ns[2];
@@ -507,18 +532,13 @@ package arn_tb_fifo_tests_pkg;
       end
       env.settings.set_vlan(BURST_VLAN, members, '0, 0);
       for (int p = 0; p < NUM_PORTS; p++) env.settings.set_pmac_mask(p, 8'h01);
-      env.monitors[egress].answer_verify = 1;
-      env.settings.set_preemption(egress, 1);
-      env.settings.wait_verify(egress, VERIFY_SUCCEEDED, 200_000, status);
-      check(status == VERIFY_SUCCEEDED, $sformatf("port %0d verify status %s, expected SUCCEEDED",
-                                                  egress, status.name()));
+      verify_egress();
 
       // Ten senders of ten copies each at twelve ports
       copies_ahead = (NUM_PORTS - 2) * (NUM_PORTS - 2);
       $display("%s: egress port %0d, %0d broadcasts of %s in VLAN %0d with %0d copies, none to port %0d",
                env.name, egress, NUM_PORTS - 2, burst_classes(), BURST_VLAN, copies_ahead, egress);
 
-      // Each trial in its own slice of the egress clock period
       worst_ns    = '{0.0, 0.0};
       worst_trial = '{-1, -1};
       measured    = 0;
@@ -527,15 +547,12 @@ package arn_tb_fifo_tests_pkg;
       used_fifo   = reserved_classes ? string'("reserved") : string'("express");
       other_fifo  = reserved_classes ? string'("express") : string'("reserved");
       for (int trial = 0; trial < TRIALS; trial++) begin
-        real    residence_ns;
-        longint slice_ps;
-        int     unicast_class;
+        real residence_ns;
+        int  unicast_class;
         unicast_class = 4 + trial % 2;
         env.write(QM_PRIORITY_MASK, 32'(priority_mask(unicast_class)));
         env.write(QM_FIFO_PEAK, 0);
-        slice_ps = XGMII_PERIOD_PS / TRIALS;
-        burst_trial(trial, unicast_class, trial * slice_ps + $urandom_range(0, int'(slice_ps) - 1),
-                    residence_ns);
+        burst_trial(trial, unicast_class, trial_phase(trial), residence_ns);
         if (residence_ns > 0.0) measured++;
 
         // Burst and unicast in the reserved FIFO, or all in the express FIFO
@@ -570,6 +587,245 @@ package arn_tb_fifo_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // residence_preempt_reserved: express residence behind reserved copies of
+  // a class that the egress port preempts
+  // ---------------------------------------------------------------------------
+  // PMAC_MASK 0x4F on the egress port only and PRIORITY_MASK 0xC0, so class 6
+  // is reserved everywhere and preemptable at the egress port. Every port is
+  // a tagged member of VLAN 1. While a 9,212-byte class 0 frame is on the
+  // egress line, every port but the egress port and the unicast's port sends
+  // three class 6 broadcasts back to back from 1.5 to 3.5 us into that frame.
+  // The last of each port completes in the 40 ns before the class 5 unicast
+  // to the egress port, an express copy there.
+  class arn_test_residence_preempt_reserved extends arn_fifo_residence_test;
+    localparam logic [7:0] EGRESS_PMAC_MASK = 8'h4F;
+    localparam int         BURST_FRAMES     = 3;
+    localparam int         BURST_CLASS      = 6;
+    localparam int         UNICAST_CLASS    = 5;
+    localparam int         RESERVED_LEVEL   = (2 * NUM_PORTS + 1) / 2;
+    localparam longint     FRAME_SLOT_PS    = 84 * 800;
+    localparam longint     LEAD_MIN_PS      = 1_500_000;
+    localparam longint     LEAD_MAX_PS      = 3_500_000;
+
+    arn_fifo_ledger ledger;
+
+    function new(arn_tb_env test_env);
+      super.new(test_env);
+      burst_class_low  = BURST_CLASS;
+      burst_class_high = BURST_CLASS;
+    endfunction
+
+    task preempt_trial(int trial, longint phase_ps, output real residence_ns,
+                       output int reserved_level, output int copies_delivered);
+      int          bulk_port;
+      int          express_port;
+      int          reassembled;
+      int          copies_expected;
+      int          channel_errors;
+      longint      long_start_ps;
+      longint      slice_ps;
+      longint      lead_ps;
+      longint      target_ps;
+      logic [31:0] level;
+      arn_frame    bulk;
+      arn_frame    express;
+      arn_frame    bursts[NUM_PORTS][$];
+
+      residence_ns     = -1.0;
+      reserved_level   = -1;
+      copies_delivered = 0;
+      bulk_port        = (egress + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
+      do begin
+        express_port = $urandom_range(0, NUM_PORTS - 1);
+      end while (express_port == egress || express_port == bulk_port);
+      env.set_clock_phase(express_port, egress, phase_ps);
+      reassembled = env.monitors[egress].reassembled;
+
+      // Long preemptable frame on the egress line
+      bulk = build_frame(station(egress, 0), station(bulk_port, 0), long_bytes);
+      queue_at(bulk, bulk_port, $time);
+      while (env.monitors[egress].busy_bytes() <= 16) env.wait_cycles(1);
+      long_start_ps = env.monitors[egress].current != null ?
+                      env.monitors[egress].current.start_ps : $time;
+
+      // Bursts start in the trial's slice of 1.5 to 3.5 us into the long frame
+      slice_ps  = (LEAD_MAX_PS - LEAD_MIN_PS - WINDOW_PS) / TRIALS;
+      lead_ps   = LEAD_MIN_PS + trial * slice_ps + longint'($urandom_range(0, int'(slice_ps) - 1));
+      target_ps = long_start_ps + lead_ps + WINDOW_PS + (BURST_FRAMES - 1) * FRAME_SLOT_PS +
+                  LAST_BYTE_PS;
+      // A refused broadcast copy is counted below rather than failing every
+      // later match of its queue
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint first_ready_ps;
+        if (p == egress || p == express_port) continue;
+        scoreboard.lossy_port[p] = 1;
+        first_ready_ps = target_ps - LAST_BYTE_PS - (BURST_FRAMES - 1) * FRAME_SLOT_PS -
+                         longint'($urandom_range(int'(XGMII_PERIOD_PS),
+                                                 int'(WINDOW_PS - XGMII_PERIOD_PS)));
+        for (int i = 0; i < BURST_FRAMES; i++) begin
+          arn_frame item;
+          item = build_frame(BROADCAST, station(p, 0), 64, 1, BURST_CLASS);
+          queue_at(item, p, first_ready_ps);
+          ledger.note(item, BURST_CLASS);
+          bursts[p].push_back(item);
+        end
+      end
+      express = build_frame(station(egress, 0), station(express_port, 0), 64, 1, UNICAST_CLASS);
+      scoreboard.watch_frame = express;
+      scoreboard.watch_copy  = null;
+      queue_at(express, express_port, target_ps - LAST_BYTE_PS);
+
+      // Reserved FIFO level as the unicast completes
+      while (!express.sent) env.wait_cycles(1);
+      env.read(QM_FIFO_LEVEL, level, RESP_OKAY, 1);
+      reserved_level = int'(level[7:0]);
+      check(reserved_level >= RESERVED_LEVEL, $sformatf(
+            "trial %0d: reserved FIFO held %0d frames as the unicast completed, expected %0d or more",
+            trial, reserved_level, RESERVED_LEVEL));
+
+      // Stimulus timing
+      check(env.monitors[egress].busy_bytes() > 0, $sformatf(
+            "trial %0d: the long frame left port %0d before the unicast arrived", trial, egress));
+      foreach (bursts[p]) begin
+        longint first_lead_ps;
+        longint last_lead_ps;
+        if (bursts[p].size() == 0) continue;
+        foreach (bursts[p][i]) begin
+          check(bursts[p][i].sent, $sformatf("trial %0d: broadcast %0d of port %0d not sent",
+                                             trial, i, p));
+          if (i > 0) begin
+            check(bursts[p][i].start_ps - bursts[p][i-1].start_ps <=
+                  FRAME_SLOT_PS + XGMII_PERIOD_PS, $sformatf(
+                  "trial %0d: broadcast %0d of port %0d started %0d ps after the one before",
+                  trial, i, p, bursts[p][i].start_ps - bursts[p][i-1].start_ps));
+          end
+        end
+        first_lead_ps = bursts[p][0].start_ps - long_start_ps;
+        last_lead_ps  = express.last_byte_ps - bursts[p][BURST_FRAMES-1].last_byte_ps;
+        check(first_lead_ps >= LEAD_MIN_PS && first_lead_ps <= LEAD_MAX_PS, $sformatf(
+              "trial %0d: burst of port %0d started %0d ps into the long frame, outside %0d to %0d ps",
+              trial, p, first_lead_ps, LEAD_MIN_PS, LEAD_MAX_PS));
+        check(last_lead_ps >= 0 && last_lead_ps <= WINDOW_PS, $sformatf(
+              "trial %0d: burst of port %0d ended %0d ps before the unicast, outside 0 to %0d ps",
+              trial, p, last_lead_ps, WINDOW_PS));
+      end
+      env.drain();
+      for (int p = 0; p < NUM_PORTS; p++) scoreboard.lossy_port[p] = 0;
+
+      // Every class 6 copy to the egress port delivered whole and preemptable
+      copies_expected = 0;
+      channel_errors  = 0;
+      foreach (bursts[p]) begin
+        foreach (bursts[p][i]) begin
+          longint id;
+          id = longint'(bursts[p][i].id);
+          if (ledger.expected.exists(id) && ledger.expected[id][egress]) copies_expected++;
+          if (ledger.delivered.exists(id) && ledger.delivered[id][egress]) begin
+            copies_delivered++;
+            if (!ledger.preemptable[id][egress]) channel_errors++;
+          end
+        end
+      end
+      check(copies_expected == (NUM_PORTS - 2) * BURST_FRAMES, $sformatf(
+            "trial %0d: the model gives port %0d %0d class 6 copies, %0d broadcasts were sent",
+            trial, egress, copies_expected, (NUM_PORTS - 2) * BURST_FRAMES));
+      check(copies_delivered == copies_expected, $sformatf(
+            "trial %0d: %0d of %0d class 6 copies to port %0d matched at the pins", trial,
+            copies_delivered, copies_expected, egress));
+      check(channel_errors == 0, $sformatf(
+            "trial %0d: %0d class 6 copies left port %0d as express frames", trial,
+            channel_errors, egress));
+
+      check(env.monitors[egress].reassembled > reassembled, $sformatf(
+            "trial %0d: the long frame was not preempted on port %0d", trial, egress));
+      if (scoreboard.watch_copy == null) begin
+        env.error($sformatf("trial %0d: unicast not seen at port %0d", trial, egress));
+        return;
+      end
+      residence_ns = real'(scoreboard.watch_copy.seen_ps - express.last_byte_ps) / 1000.0;
+      $display("FIGURE %s trial %0d, class 5 from port %0d to port %0d behind port %0d and %0d class 6 copies, reserved FIFO at %0d frames, burst %.2f us into the long frame, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, %s)",
+               env.name, trial, express_port, egress, bulk_port, copies_delivered, reserved_level,
+               real'(lead_ps) / 1.0e6, phase_ps, residence_ns, residence_ns / CORE_PERIOD_NS,
+               residence_ns / BYTE_TIME_NS, LIMIT_NS, make_target());
+    endtask
+
+    virtual task run();
+      logic [31:0] value;
+      logic [31:0] peak;
+      longint      drops_before;
+      longint      drops_after;
+      real         worst_ns;
+      int          worst_trial;
+      int          lowest_level;
+      int          reserved_peak;
+      int          measured;
+      longint      expected_copies;
+      longint      delivered_copies;
+      longint      frames;
+
+      ledger = attach_fifo_ledger(env);
+      env.wait_cycles(100);
+      env.settings.set_vlan(1, '1, '0, 1);
+      learn_stations();
+
+      egress = $urandom_range(0, NUM_PORTS - 1);
+      env.settings.set_pmac_mask(egress, EGRESS_PMAC_MASK);
+      verify_egress();
+      env.read(QM_PRIORITY_MASK, value);
+      check(value == 32'(PRIORITY_MASK_INIT), $sformatf("PRIORITY_MASK reads %08h, expected %08h",
+                                                        value, 32'(PRIORITY_MASK_INIT)));
+      env.read_queue_drops(drops_before);
+      $display("%s: egress port %0d, PMAC_MASK 0x%s, %0d ports send %0d class 6 broadcasts each",
+               env.name, egress, hex_byte(EGRESS_PMAC_MASK), NUM_PORTS - 2, BURST_FRAMES);
+
+      worst_ns      = 0.0;
+      worst_trial   = -1;
+      lowest_level  = 1 << 30;
+      reserved_peak = 0;
+      measured      = 0;
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        real residence_ns;
+        int  reserved_level;
+        int  copies;
+        env.write(QM_FIFO_PEAK, 0);
+        preempt_trial(trial, trial_phase(trial), residence_ns, reserved_level, copies);
+        env.read(QM_FIFO_PEAK, peak);
+        reserved_peak = max_int(reserved_peak, int'(peak[7:0]));
+        if (reserved_level < lowest_level) lowest_level = reserved_level;
+        if (residence_ns > 0.0) measured++;
+        if (residence_ns > worst_ns) begin
+          worst_ns    = residence_ns;
+          worst_trial = trial;
+        end
+        check(residence_ns <= LIMIT_NS, $sformatf(
+              "trial %0d: class 5 residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
+              trial, residence_ns, LIMIT_NS));
+        env.wait_cycles($urandom_range(10, 50));
+      end
+      env.read_queue_drops(drops_after);
+      ledger.totals(BURST_CLASS, expected_copies, delivered_copies, frames);
+
+      $display("FIGURE %s worst of %0d trials: %.1f ns (trial %0d), reserved FIFO at %0d frames or more as the unicast completed (threshold %0d), peak %0d, limit %.1f ns (%s)",
+               env.name, TRIALS, worst_ns, worst_trial, lowest_level, RESERVED_LEVEL,
+               reserved_peak, LIMIT_NS, make_target());
+      check(measured == TRIALS, $sformatf("residence measured in %0d of %0d trials", measured,
+                                          TRIALS));
+      $display("FIGURE %s: %0d class 6 broadcasts, %0d copies expected, %0d matched at the pins, %0d copies refused at admission (%s)",
+               env.name, frames, expected_copies, delivered_copies, drops_after - drops_before,
+               make_target());
+      check(frames == TRIALS * (NUM_PORTS - 2) * BURST_FRAMES && expected_copies > 0, $sformatf(
+            "%0d class 6 broadcasts noted with %0d copies, %0d sent", frames, expected_copies,
+            TRIALS * (NUM_PORTS - 2) * BURST_FRAMES));
+      check(delivered_copies == expected_copies, $sformatf(
+            "%0d of %0d class 6 copies matched at the pins", delivered_copies, expected_copies));
+      check(drops_after == drops_before, $sformatf("%0d copies refused at admission",
+                                                   drops_after - drops_before));
+      check_merge_tx();
+      env.check_counters();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic arn_tb_test create_fifo_test(string name, arn_tb_env env);
@@ -577,6 +833,7 @@ package arn_tb_fifo_tests_pkg;
     arn_test_mask_write_load          mask_write_load;
     arn_test_residence_reserved_burst residence;
     arn_test_residence_others         others;
+    arn_test_residence_preempt_reserved preempt_reserved;
     case (name)
       "reserved_flood":            begin reserved_flood = new(env);  return reserved_flood;  end
       "mask_write_load":           begin mask_write_load = new(env); return mask_write_load; end
@@ -584,6 +841,7 @@ package arn_tb_fifo_tests_pkg;
       "residence_express_burst":   begin residence = new(env, 4);    return residence;       end
       "residence_express_others":  begin others = new(env, 0);       return others;          end
       "residence_reserved_others": begin others = new(env, 1);       return others;          end
+      "residence_preempt_reserved": begin preempt_reserved = new(env); return preempt_reserved; end
       default:                     return null;
     endcase
   endfunction
