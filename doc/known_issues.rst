@@ -56,16 +56,17 @@ listed in the following table.
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
    * - ``top-large-residence_preempt_reserved``
-     - The class 5 unicast leaves 988.0 to 1,063.2 ns after its last byte,
-       against the limit of 381.1 ns, in all eight trials of seeds 1 to 4
-       (``make top-large.residence_preempt_reserved``). As it completes, the
-       reserved FIFO holds 16 to 19 frames, so the express copy waits behind
-       the 30 class 6 copies to its port (section 4.5). The reserved FIFO
-       also peaks at 27 of its 29 entries, and in two to four of the eight
-       trials of each seed one class 6 broadcast is refused whole at
-       admission (12 copies). Each port's burst is 204 bytes, which a stream meter with a
-       committed burst of that size passes, so the meters of Arnhem-TSN Queue
-       Manager, section 2.3 do not keep the reserved FIFO from filling here.
+     - The class 5 unicast meets the residence limit in every trial, at
+       178.9 to 230.1 ns over seeds 1 to 4 with 16 to 19 frames in the
+       reserved FIFO as it completes (``make
+       top-large.residence_preempt_reserved``). The test fails because class
+       6 copies are refused. The reserved FIFO peaks at 27 of its 29
+       entries, and in two to four of the eight trials of each seed one
+       class 6 broadcast is refused whole at admission (12 copies), so one
+       of the 30 copies to the egress port is missing. Each port's burst is
+       204 bytes, which a stream meter with a committed burst of that size
+       passes, so the meters of Arnhem-TSN Queue Manager, section 2.3 do not
+       keep the reserved FIFO from filling here.
 
 2 Features not yet built
 ========================

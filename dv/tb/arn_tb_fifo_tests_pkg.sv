@@ -30,7 +30,8 @@ package arn_tb_fifo_tests_pkg;
   // ---------------------------------------------------------------------------
   // Every frame of a flood is noted with its class. Copies of one ingress
   // port to one egress queue must leave in the order in which the port sent
-  // them, which is the order of their frame ids.
+  // them, which is the order of their frame ids. The channel of every copy
+  // delivered is kept as well.
   class arn_fifo_ledger extends arn_copy_ledger;
     int                source_port[longint];
     int                source_class[longint];
@@ -611,8 +612,6 @@ package arn_tb_fifo_tests_pkg;
 
     function new(arn_tb_env test_env);
       super.new(test_env);
-      burst_class_low  = BURST_CLASS;
-      burst_class_high = BURST_CLASS;
     endfunction
 
     task preempt_trial(int trial, longint phase_ps, output real residence_ns,
