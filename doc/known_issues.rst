@@ -623,8 +623,8 @@ not fixed.
   unit case preempted head under express runs one head behind express
   copies, not that bound (``make unit-qm``).
 * Under an express flood to every port, a port takes two reserved copies of
-  a preemptable class for each express copy (Arnhem-TSN Queue Manager,
-  section 2.3), which is not enough at twelve ports for a reserved broadcast
+  a preemptable class for each express copy while the reserved FIFO is
+  filling (Arnhem-TSN Queue Manager, section 2.3), which is not enough at twelve ports for a reserved broadcast
   at the 64-byte line rate while every port dequeues in every free access
   cycle. The unit case reserved under flood with class-6 broadcasts, compiled
   with the twelve-port defines (not a make target, seed 1), refuses 408 of
@@ -652,7 +652,10 @@ not fixed.
   figures are derived from the documents and not run. The worst
   measured residence is 175.5 ns (``make top-default.residence_busy``) and
   226.4 ns at twelve ports behind 132 bulk copies (``make
-  top-large.residence_burst``). With every other port transmitting, the
+  top-large.residence_burst``), and 230.1 ns at twelve ports behind up to 30
+  reserved copies of a class that the port preempts, with the reserved FIFO
+  at 16 to 19 frames (``make top-large.residence_preempt_reserved``, seeds 1
+  to 3). With every other port transmitting, the
   worst measured residence is 186.6 ns at eight ports and 197.6 ns at twelve
   (``make top-default.residence_loaded`` and ``make
   top-large.residence_loaded``, seed 1). The other channels start their
