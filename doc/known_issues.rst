@@ -631,6 +631,15 @@ not fixed.
   2,300 reserved copies, and 23 when group 3 goes first for every pick while
   the FIFO is filling. The eight-port build refuses none (``make unit-qm``).
   This load was not run at the top level.
+* While the reserved FIFO is filling and copies of a class preempted at a
+  port wait there, a burst of express frames to that port is linked one
+  frame every three turns of the port (Arnhem-TSN Queue Manager, section
+  2.3), up to 78 cycles (173.3 ns) apart at twelve ports against 67.2 ns
+  for a 64-byte frame on the line. The fourth of four 64-byte class-5
+  frames that complete together then shows at its queue head up to 320
+  cycles (711.1 ns) after delivery while the three ahead of it need 202 ns
+  of line, so the express line can idle between them. This is derived and
+  not run.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327

@@ -77,7 +77,11 @@ Each FIFO has ``2 x NUM_PORTS + 1 + 4`` entries (21 in the default build, 29
 in the twelve-port build), one entry per frame. The burst it is sized for is
 ``2 x NUM_PORTS + 1`` frames completing within a few cycles, one a cycle,
 while earlier frames are still being expanded, plus four frames in the
-admission pipeline. The frame fields of each FIFO are kept in an
+admission pipeline. A larger burst of reserved frames lies outside this
+sizing. For example, three 64-byte broadcasts from each of ten ports of the
+twelve-port build complete as 30 frames of 12 copies within about 200 ns,
+faster than expansion takes them at one copy a cycle, and copies that arrive
+with the reserved FIFO past its room threshold are refused. The frame fields of each FIFO are kept in an
 ``arn_flop_array``, which keeps a FIFO of the twelve-port build, more than
 4,096 bits, in slices under the layout flow's array limit. The copies of
 each entry that are still to be linked are kept in a mask register beside
@@ -161,7 +165,10 @@ cycles (97.8 ns) in the default build and 60 cycles (133.3 ns) in the
 twelve-port build. While other express copies to its port wait, it is linked
 after at most ``3 x NUM_DEST + 1`` and shows by cycle ``n + 8 + 6 x
 NUM_DEST``, 62 cycles (137.8 ns) in the default build and 86 cycles
-(191.1 ns) in the twelve-port build.
+(191.1 ns) in the twelve-port build. While the express copies to a port
+wait in this way, the port links one of them every three of its turns, up
+to 78 cycles (173.3 ns) apart at twelve ports, which is slower than its line
+sends 64-byte frames.
 
 For example, in the twelve-port build, ten 64-byte broadcasts to every port
 but the egress port that complete just before a class-4 unicast put 100
@@ -188,7 +195,8 @@ begin.
 
 Classes that carry reserved streams must be set in PRIORITY_MASK, so that
 their copies find room while other classes flood (section 2.2). Their meters
-keep the reserved FIFO from filling.
+must keep the bursts of reserved frames of all ports within the burst that
+section 2.2 sizes the FIFO for.
 
 2.4 Queue order
 ---------------
