@@ -60,6 +60,18 @@ listed in the following table.
        frame starts 27,804.2 ns after its opening, against 16,353 ns, and ends
        5,021.8 ns past its close (``make top-default.start_limit_hold``, seed
        1, and 27,821.9 ns and 5,039.5 ns with seed 2).
+   * - ``top-large-residence_preempt_reserved``
+     - The class 5 unicast meets the residence limit in every trial, at
+       178.9 to 230.1 ns over seeds 1 to 4 with 16 to 19 frames in the
+       reserved FIFO as it completes (``make
+       top-large.residence_preempt_reserved``). The test fails because class
+       6 copies are refused. The reserved FIFO peaks at 27 of its 29
+       entries, and in two to four of the eight trials of each seed one
+       class 6 broadcast is refused whole at admission (12 copies), so one
+       of the 30 copies to the egress port is missing. Each port's burst is
+       204 bytes, which a stream meter with a committed burst of that size
+       passes, so the meters of Arnhem-TSN Queue Manager, section 2.3 do not
+       keep the reserved FIFO from filling here.
 
 2 Features not yet built
 ========================
@@ -611,16 +623,31 @@ not fixed.
   earlier than its count of waiting copies needs, and express copies to
   every port can be refused sooner than with expansion in delivery order.
   The head of the reserved FIFO waits in the same way for reserved copies of
-  express classes to the same port, and for express copies only while the
-  FIFO holds fewer than (2 x NUM_PORTS + 1) / 2 frames. This is derived and
+  express classes to the same port, for every express copy to the same port
+  while the FIFO holds fewer than (2 x NUM_PORTS + 1) / 2 frames, and for one
+  express copy before each of its port's copies of a preemptable class from
+  that level on. Its bound of 42 turns of its ports in the default build and
+  58 at twelve ports (Arnhem-TSN Queue Manager, section 2.3) is derived. The
+  unit case preempted head under express runs one head behind express
+  copies, not that bound (``make unit-qm``).
+* Under an express flood to every port, a port takes two reserved copies of
+  a preemptable class for each express copy while the reserved FIFO is
+  filling (Arnhem-TSN Queue Manager, section 2.3), which is not enough at twelve ports for a reserved broadcast
+  at the 64-byte line rate while every port dequeues in every free access
+  cycle. The unit case reserved under flood with class-6 broadcasts, compiled
+  with the twelve-port defines (not a make target, seed 1), refuses 408 of
+  2,300 reserved copies, and 23 when group 3 goes first for every pick while
+  the FIFO is filling. The eight-port build refuses none (``make unit-qm``).
+  This load was not run at the top level.
+* While the reserved FIFO is filling and copies of a class preempted at a
+  port wait there, a burst of express frames to that port is linked one
+  frame every three turns of the port (Arnhem-TSN Queue Manager, section
+  2.3), up to 78 cycles (173.3 ns) apart at twelve ports against 67.2 ns
+  for a 64-byte frame on the line. The fourth of four 64-byte class-5
+  frames that complete together then shows at its queue head up to 320
+  cycles (711.1 ns) after delivery while the three ahead of it need 202 ns
+  of line, so the express line can idle between them. This is derived and
   not run.
-* While the reserved FIFO holds (2 x NUM_PORTS + 1) / 2 frames or more, an
-  express copy also waits one round of all ports for every reserved copy to
-  its port of a class that the port preempts (Arnhem-TSN Queue Manager,
-  section 2.3). A burst of such copies that brings the reserved FIFO to that
-  level, eight frames in the default build and twelve at twelve ports, can
-  therefore hold an express frame past the residence target, at up to 26
-  cycles (57.8 ns) a copy at twelve ports. This is derived and not run.
 * PRIORITY_MASK applies to every port, so an unpoliced flood of a class
   that carries reserved streams elsewhere fills the reserved frame FIFO,
   and reserved copies are then refused at its room threshold (derived: 327
@@ -634,10 +661,18 @@ not fixed.
   cycles after delivery. For a copy behind one round of all ports, at its
   head by cycle ``n + 8 + 2 x NUM_DEST`` (Arnhem-TSN Queue Manager, section
   2.3), they exceed it by 16.3 ns at eight ports and by 87.4 ns at twelve.
-  These figures are derived from the documents and not run. The worst
+  An express copy that one reserved copy of a class preempted at its port
+  goes ahead of, at its head by cycle ``n + 8 + 4 x NUM_DEST``, waits one
+  round more, and for it they exceed the target by 56.3 ns at eight ports
+  and by 145.2 ns at twelve. Behind two such copies, while other express
+  copies to its port wait, they exceed it by 96.3 ns and 203.0 ns. These
+  figures are derived from the documents and not run. The worst
   measured residence is 175.5 ns (``make top-default.residence_busy``) and
   226.4 ns at twelve ports behind 132 bulk copies (``make
-  top-large.residence_burst``). With every other port transmitting, the
+  top-large.residence_burst``), and 230.1 ns at twelve ports behind up to 30
+  reserved copies of a class that the port preempts, with the reserved FIFO
+  at 16 to 19 frames (``make top-large.residence_preempt_reserved``, seeds 1
+  to 3). With every other port transmitting, the
   worst measured residence is 186.6 ns at eight ports and 197.6 ns at twelve
   (``make top-default.residence_loaded`` and ``make
   top-large.residence_loaded``, seed 1). The other channels start their

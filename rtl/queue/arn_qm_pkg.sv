@@ -12,6 +12,7 @@ package arn_qm_pkg;
   localparam int ROOM_MARGIN      = 4;                         // admission pipeline
   localparam int FRAME_FIFO_DEPTH = 2 * NUM_PORTS + 1 + ROOM_MARGIN;
   localparam int FRAME_LEVEL_W    = $clog2(FRAME_FIFO_DEPTH + 1);
+  localparam int CROWDED_RUN      = 2;                         // preemptable reserved picks per express pick
   localparam int TS_DEPTH         = 64;                        // per CPU queue
   localparam int TS_AW            = $clog2(TS_DEPTH);
   localparam int TS_RAM_AW        = TS_AW + CLASS_W;
@@ -56,6 +57,16 @@ package arn_qm_pkg;
     logic [7:0]   ts_tag;
     logic         multicast;                                   // whole frame, every FIFO
   } qm_frame_t;
+
+  // ---------------------------------------------------------------------------
+  // Queue offered by one port to the copy pick
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       valid;
+    logic       preempted;                                     // reserved, class set in PMAC_MASK
+    tclass_t    tclass;
+    copy_fifo_t fifo;
+  } queue_choice_t;
 
   // ---------------------------------------------------------------------------
   // One copy, ready to link
