@@ -69,25 +69,11 @@ listed in the following table.
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
    * - ``top-large-start_limit_hold``
-     - The class 5 frame of the idle port starts 27,822.3 ns after its
-       opening, against 16,406 ns, and ends 5,039.9 ns past its close
-       (``make top-large.start_limit_hold``, seed 1). It leaves only when the
-       list holds of the other ports end. A frame suspended at the pins keeps
-       its port busy (section 4.4), so ten held ports stop the start for as
-       long as the hold lasts. Every held frame is delivered whole.
-   * - ``top-default-start_limit_hold``
-     - The same with ``FRAME_PORT_LIMIT`` 6 and six held ports. The class 5
-       frame starts 27,804.2 ns after its opening, against 16,353 ns, and ends
-       5,021.8 ns past its close (``make top-default.start_limit_hold``, seed
-       1, and 27,821.9 ns and 5,039.5 ns with seed 2).
-   * - ``top-large-start_limit_tx_off``
-     - None of the 20 frames between the two enabled ports reaches its pins
-       within 69.3 us of the first being sent (``make
-       top-large.start_limit_tx_off``, seed 1). The scheduler of each enabled
-       port has two requests granted, and their frames start only after
-       ``TX_ENABLE`` is set again on the ten other ports, whose queued frames
-       keep those ports busy at the frame start limit. Every frame then leaves
-       whole.
+     - The run stops at ``a_stop_after_report_low`` of the port MAC checker,
+       because a transmit stop rises again before ``mac_bm_stopped`` has
+       fallen, against Arnhem-TSN Buffer Manager, section 5.3. It fires on
+       one held port about 60 ns before the class 5 opening, when the list
+       holds rise (``make top-large.start_limit_hold``, seeds 1 and 2).
 
 2 Features not yet built
 ========================
