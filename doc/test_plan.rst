@@ -768,29 +768,32 @@ residence_start_wait     PMAC_MASK 0x01 and preemption verified with the partner
 ======================== ============================================================ ===============================================
 
 The test of express residence while more ports have frames than
-``FRAME_PORT_LIMIT`` runs on the large build. It is listed in the following
-table.
+``FRAME_PORT_LIMIT`` runs on the large and default builds. The limit is the
+reset value of 10 in the large build and is written as 6 in the default
+build, and the ports P0 to Pn, one more than the limit, carry long frames
+(n is 10 in the large build and 6 in the default build). It is listed in the
+following table.
 
 ======================== ============================================================ ===============================================
 Test                     Checks                                                       Cover points
 ======================== ============================================================ ===============================================
 residence_start_order    Every port a tagged member of VLAN 1. ``FRAME_PORT_LIMIT``   Express frames that follow a 1,000-byte express
-                         read at its reset value of 10, and on ports P0 to P10 the    frame while a preemptable frame is on E's line,
-                         MAC merge sublayer verified with the partner and             express frames that arrive while E's line is
-                         PMAC_MASK 0x0F. E is P0. At time T each of P0 to P10 starts  between preemptable frames, and the others, each
-                         to receive six back-to-back 9,212-byte frames of random      counted and required at least once a run. A
-                         classes 0 to 3, P0 from P11 and Pk from Pk-1, so one port    frame behind another express frame on E's line
-                         more than the limit has frames. From T + 12 us, with trial   is counted and not judged.
-                         starts 5 to 8 us apart, P10 sends E a 1,000-byte class 5
-                         frame and 2.5 to 4 us later a 64-byte one, or a single
-                         64-byte class 5 frame, which goes at the first moment of its
-                         spacing that E's line is between preemptable frames. Every
-                         express frame with no other express frame on E's line
-                         between its last ingress byte and its first egress byte must
-                         be within the limit of section 4. Every long frame must be
-                         delivered whole, ``TX_UNDERRUNS`` must be 0 on every port,
-                         and the counters must match the model. ``MM_FRAG_TX`` and
-                         ``MM_HOLD`` as for mm_mixed.
+                         read back, and on P0 to Pn the MAC merge sublayer verified   frame while a preemptable frame is on E's line,
+                         with the partner and PMAC_MASK 0x0F. E is P0. At time T      express frames that arrive while E's line
+                         each of P0 to Pn starts to receive six back-to-back          carries no preemptable frame and E still has
+                         9,212-byte frames of random classes 0 to 3, P0 from Pn+1     long frames to send, and the others, each
+                         and Pk from Pk-1. From T + 12 us, with trial starts 5 to     counted and required at least once a run. A
+                         8 us apart, Pn sends E a 1,000-byte class 5 frame and 2.5    frame behind another express frame on E's line
+                         to 4 us later a 64-byte one, or a single 64-byte class 5     is counted and not judged.
+                         frame, in turn from a random first. A single frame goes at
+                         the first moment of its spacing that E's line is between
+                         preemptable frames, or at 8 us. Every express frame with no
+                         other express frame on E's line between its last ingress
+                         byte and its first egress byte must be within the limit of
+                         section 4. Every long frame must be delivered whole,
+                         ``TX_UNDERRUNS`` must be 0 on every port, and the counters
+                         must match the model. ``MM_FRAG_TX`` and ``MM_HOLD`` as for
+                         mm_mixed.
 ======================== ============================================================ ===============================================
 
 3 Requirements and review findings
@@ -882,7 +885,7 @@ FRAME_PORT_LIMIT                                                     that frame'
                                                                      the wait of Egress Scheduler section
                                                                      6.2.2.
 Residence of an express frame       residence_start_order (large     The limit of section 4 for express frames
-while ports wait in the start       build)                           after a 1,000-byte express frame, between
+while ports wait in the start       and default builds)              after a 1,000-byte express frame, between
 order                                                                preemptable frames, and others, with one
                                                                      port more than FRAME_PORT_LIMIT loaded.
 =================================== ================================ ==========================================

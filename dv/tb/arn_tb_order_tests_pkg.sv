@@ -223,8 +223,7 @@ package arn_tb_order_tests_pkg;
     function bit line_between();
       arn_xgmii_monitor line;
       line = env.monitors[egress];
-      return line.state == 0 && line.reassembly == null && long_started() >= 1 &&
-             long_started() < LONG_FRAMES;
+      return line.state == 0 && line.reassembly == null && long_started() < LONG_FRAMES;
     endfunction
 
     function bit long_frames_done();
@@ -232,22 +231,26 @@ package arn_tb_order_tests_pkg;
              env.monitors[egress].state == 0;
     endfunction
 
-    // Trials start 5 to 8 us apart. A single frame goes at the first moment
-    // before its random time at which E's line is between preemptable
-    // frames, because such gaps are short and rare and a pass must have
-    // judged one.
+    // Trials start 5 to 8 us apart, and pairs and single frames take turns
+    // from a random first. A pair starts at a random point of its spacing. A
+    // single frame goes at the first moment of its spacing at which E's line
+    // is between preemptable frames, or at its end, because such gaps are
+    // short and rare and a pass must have judged one.
     task send_trials(longint start_ps);
       longint least_ps;
+      longint most_ps;
       longint target_ps;
+      bit     pair;
       least_ps  = start_ps + FIRST_TRIAL_PS;
+      most_ps   = least_ps;
       target_ps = least_ps;
+      pair      = $urandom_range(0, 1);
       for (int trial = 0; trial < TRIAL_LIMIT; trial++) begin
-        bit pair;
-        pair = $urandom_range(0, 1);
         if (pair) begin
           while ($time < target_ps) env.wait_cycles(4);
         end else begin
-          while ($time < target_ps && !($time >= least_ps && line_between())) env.wait_cycles(4);
+          while ($time < least_ps) env.wait_cycles(4);
+          while ($time < most_ps && !line_between()) env.wait_cycles(4);
         end
         if (long_frames_done()) return;
         if (pair) begin
@@ -257,7 +260,9 @@ package arn_tb_order_tests_pkg;
         end else begin
           queue_urgent(trial, SHORT_BYTES, 0, $time);
         end
+        pair      = !pair;
         least_ps  = $time + LEAST_SPACING_PS;
+        most_ps   = $time + MOST_SPACING_PS;
         target_ps = least_ps + longint'($urandom_range(0, int'(MOST_SPACING_PS - LEAST_SPACING_PS)));
       end
     endtask
@@ -266,8 +271,7 @@ package arn_tb_order_tests_pkg;
     // Checks
     // -------------------------------------------------------------------------
     function order_kind_e kind_of(arn_order_express record);
-      if (!record.line_preemptable && record.long_started >= 1 &&
-          record.long_started < LONG_FRAMES) return KIND_BETWEEN;
+      if (!record.line_preemptable && record.long_started < LONG_FRAMES) return KIND_BETWEEN;
       if (record.follows_long && record.line_preemptable) return KIND_AFTER_LONG;
       return KIND_OTHER;
     endfunction
