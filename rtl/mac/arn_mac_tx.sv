@@ -32,6 +32,7 @@ module arn_mac_tx
   input  logic                           verify_tx_verify_pending,
   input  logic                           verify_tx_respond_pending,
   input  logic                           hold_tx_hold,
+  input  logic                           stop_tx_stop,
   output logic                           tx_verify_verify_taken,
   output logic                           tx_verify_verify_sent,
   output logic                           tx_verify_respond_taken,
@@ -48,7 +49,8 @@ module arn_mac_tx
   output logic [1:0]                     tx_core_stamp_toggle,
   output logic [1:0]                     tx_core_lane4_toggle,
   output logic [15:0]                    tx_core_underrun_gray,
-  output logic                           tx_core_pmac_reserve
+  output logic                           tx_core_pmac_reserve,
+  output logic                           tx_core_stopped
 );
 
   // ---------------------------------------------------------------------------
@@ -357,7 +359,7 @@ module arn_mac_tx
                           REMAIN_W'(!queue_last_present);
   assign fragment_ok    = fragment_after >= min_fragment;
   assign rest_ok        = rest_after >= REMAIN_W'(min_fragment);
-  assign cut_request    = (cfg_tx_enable && eligible[0]) || hold_tx_hold;
+  assign cut_request    = (cfg_tx_enable && eligible[0]) || hold_tx_hold || stop_tx_stop;
   assign cut            = (state_q == TX_DATA) && (source_q == SRC_PMAC) && !channel_lost &&
                           !abort_next_q && pm_smds_q && cut_request && !current_last &&
                           fragment_ok && rest_ok;
@@ -373,12 +375,13 @@ module arn_mac_tx
   logic pm_abandon;
   logic pm_lost_q;
 
-  assign express_go = cfg_tx_enable && eligible[0];
+  assign express_go = cfg_tx_enable && eligible[0] && !stop_tx_stop;
   assign respond_go = cfg_tx_enable && verify_tx_respond_pending && !pm_open_q;
   assign verify_go  = cfg_tx_enable && verify_tx_verify_pending && !pm_open_q;
-  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && joint_active_q[1] &&
-                      queue_head_valid && resume_ready;
-  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && eligible[1];
+  assign resume_go  = pm_open_q && !pm_lost_q && !hold_tx_hold && !stop_tx_stop &&
+                      joint_active_q[1] && queue_head_valid && resume_ready;
+  assign start_go   = cfg_tx_enable && !pm_open_q && !hold_tx_hold && !stop_tx_stop &&
+                      eligible[1];
 
   // slice decision
   slice_kind_t kind;
@@ -665,6 +668,36 @@ module arn_mac_tx
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Stop report
+  // ---------------------------------------------------------------------------
+  logic stopped_q;
+
+  // The terminate of an mPacket reaches the pins one cycle after the
+  // sequencer ends it, one more when it spills into the next word, and one
+  // more in a lane-4 start when it lies in the upper half. The report waits
+  // out that tail, so it holds at the pins.
+  logic       fifo_on_line;
+  logic [1:0] line_tail_q;
+
+  assign fifo_on_line = (state_q == TX_DATA) && (source_q != SRC_CONTROL);
+
+  always_ff @(posedge xgmii_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      line_tail_q <= '0;
+      stopped_q   <= 1'b0;
+    end else begin
+      if (frame_end && fifo_on_line) begin
+        line_tail_q <= 2'd1 + 2'(end_spill) + 2'(swap_q && end_lane[2]);
+      end else if (line_tail_q != '0) begin
+        line_tail_q <= line_tail_q - 1'b1;
+      end
+      stopped_q <= stop_tx_stop && !fifo_on_line && (line_tail_q == '0);
+    end
+  end
+
+  assign tx_core_stopped = stopped_q;
 
   // ---------------------------------------------------------------------------
   // Line
