@@ -31,25 +31,6 @@ listed in the following table.
        latency (1,473 ns) give 90.9 to 91.3% on the same ports, so the
        floor cannot be met with this stimulus by any design (``make
        top-large.port_scaling``, with the capture files of the run).
-   * - ``top-large-residence_start_order``
-     - An express frame to a port with a preemptable frame on its line waits
-       once its port's express frames have been charged 512 bytes during a
-       wait, and an express frame to a port whose line carries no
-       preemptable frame waits in the start order (Arnhem-TSN Buffer
-       Manager, section 5.2). Both miss the express residence target. With
-       seeds 1 to 4 the worst 64-byte frame that followed a 1,000-byte
-       express frame with a preemptable frame on E's line took 5,799.6,
-       2,495.7, 1,330.6 and 2,599.9 ns, and the worst express frame that
-       arrived while E's line was between preemptable frames took 3,764.4,
-       4,697.3, 3,826.5 and 4,699.0 ns. Every other express frame took at
-       most 370.8 ns, and every long frame was delivered whole.
-   * - ``top-default-residence_start_order``
-     - The same cause with ``FRAME_PORT_LIMIT`` written as 6 and seven ports
-       loaded. With seeds 1 to 4 the worst 64-byte frame after a 1,000-byte
-       express frame took 3,790.9, 2,335.4, 179.8 and 3,400.2 ns, and the
-       worst express frame between preemptable frames took 4,808.5, 4,665.0,
-       2,310.9 and 4,654.8 ns. Every other express frame took at most
-       194.2 ns, and every long frame was delivered whole.
    * - ``top-large-port_overload``
      - The write path shares evenly (``make top-large.port_overload``, with
        a count of the arbiter's grants bound in a build of the same RTL). At

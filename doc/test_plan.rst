@@ -949,6 +949,13 @@ In the twelve-port runs the eleven loaded ports carried 10.09 lines between
 them with long frames and 11.00 lines with short ones. With long frames, 7
 stream frames were lost at a full receive FIFO (``RX_OVERFLOW``).
 
+With one port more than ``FRAME_PORT_LIMIT`` carrying 9,212-byte frames, the
+worst residences with seeds 1 to 3 were 223.7 ns after a 1,000-byte express
+frame, 231.6 ns between preemptable frames and 242.6 ns for the other express
+frames in ``make top-large.residence_start_order``, and 205.6, 210.6 and
+204.2 ns in ``make top-default.residence_start_order``. Every kind was judged
+at least once in every run, and every long frame was delivered whole.
+
 The throughput tests print the frames a second and the frame bits a second
 of every port and of the switch. The line share of a port counts the
 preamble and a 12-byte gap for every frame, over the time from the first
