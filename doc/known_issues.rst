@@ -55,18 +55,17 @@ listed in the following table.
        port passes only with at most one loss inside its window. A model of
        the egress windows, with the losses of every port evenly spaced at
        random phases, misses the floor on some port in all of 2,000 trials.
-   * - ``top-large-residence_preempt_reserved``
-     - The class 5 unicast meets the residence limit in every trial, at
-       178.9 to 230.1 ns over seeds 1 to 4 with 16 to 19 frames in the
-       reserved FIFO as it completes (``make
-       top-large.residence_preempt_reserved``). The test fails because class
-       6 copies are refused. The reserved FIFO peaks at 27 of its 29
-       entries, and in two to four of the eight trials of each seed one
-       class 6 broadcast is refused whole at admission (12 copies), so one
-       of the 30 copies to the egress port is missing. Each port's burst is
-       204 bytes, which a stream meter with a committed burst of that size
-       passes, so the meters of Arnhem-TSN Queue Manager, section 2.3 do not
-       keep the reserved FIFO from filling here.
+   * - ``top-large-reserved_burst_room``
+     - Ten ports each send a burst of three 64-byte class 6 broadcasts (204
+       bytes, which a stream meter with a committed burst of that size
+       passes), 30 frames of 12 copies each within about 200 ns. The
+       reserved FIFO peaks at 27 of its 29 entries, and one broadcast is
+       refused whole at admission (12 copies) in trials 1 and 6 at seed 1
+       and trial 6 at seed 4. Seeds 2 and 3 refuse none (``make
+       top-large.reserved_burst_room``). The meters of Arnhem-TSN Queue
+       Manager, section 2.3 therefore do not keep the reserved FIFO from
+       filling, and whether the sizing of section 2.2 covers this burst is
+       open.
 
 2 Features not yet built
 ========================

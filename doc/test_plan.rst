@@ -735,9 +735,8 @@ residence_reserved_others As residence_express_others with broadcasts of class 6
                           empty. Same limit.
 ========================= ============================================================ ===============================================
 
-The test of express residence behind reserved copies of a class that the
-egress port preempts runs on the large build. It is listed in the following
-table.
+The tests of a burst of reserved copies of a class that the egress port
+preempts run on the large build. They are listed in the following table.
 
 ========================== ============================================================ ===============================================
 Test                       Checks                                                       Cover points
@@ -753,10 +752,15 @@ residence_preempt_reserved Twelve ports, PRIORITY_MASK 0xC0 and every port a tag
                            to the egress port. In each of eight trials the unicast's
                            residence is within the limit of section 4, ``FIFO_LEVEL``
                            read as the unicast completes shows (2 x NUM_PORTS + 1) / 2
-                           frames or more in the reserved FIFO, and the 30 class 6
-                           copies to the egress port leave it whole as preemptable
-                           frames. No copy is refused. The other checks are those of
+                           frames or more in the reserved FIFO, and each of the 30
+                           class 6 copies to the egress port leaves it whole as a
+                           preemptable frame or is counted in its ``QUEUE_DROP``. Every
+                           missing copy is counted there. The other checks are those of
                            residence_burst.
+reserved_burst_room        The stimulus and checks of residence_preempt_reserved        30 class 6 frames with 12 copies each within
+                           without the residence limit, and no copy may be refused, so  about 200 ns, each port's burst of 204 bytes.
+                           every class 6 copy is delivered and ``QUEUE_DROP`` stays at
+                           0 on every port.
 ========================== ============================================================ ===============================================
 
 The test of express residence while a frame start waits for
@@ -865,6 +869,8 @@ drain fastest, no transmit underrun flood_short_default              on every po
 Room of reserved copies under       reserved_flood, mask_write_load  Queue Manager section 2. No class 7 copy
 express and bulk floods and mask    (large build)                    refused, order of every queue kept.
 writes
+Room of reserved copies of a burst  reserved_burst_room (large       Queue Manager sections 2.2 and 2.3. No
+that its meters pass                build)                           class 6 copy refused.
 Residence of a reserved or express  residence_reserved_burst,        The limit of section 4 with 121 express
 frame behind express broadcasts     residence_express_burst (large   copies completing in the 40 ns before it.
                                     build)

@@ -597,7 +597,9 @@ package arn_tb_fifo_tests_pkg;
   // egress line, every port but the egress port and the unicast's port sends
   // three class 6 broadcasts back to back from 1.5 to 3.5 us into that frame.
   // The last of each port completes in the 40 ns before the class 5 unicast
-  // to the egress port, an express copy there.
+  // to the egress port, an express copy there. residence_preempt_reserved
+  // judges the unicast's residence and reserved_burst_room the refusals of
+  // class 6 copies.
   class arn_test_residence_preempt_reserved extends arn_fifo_residence_test;
     localparam logic [7:0] EGRESS_PMAC_MASK = 8'h4F;
     localparam int         BURST_FRAMES     = 3;
@@ -609,9 +611,11 @@ package arn_tb_fifo_tests_pkg;
     localparam longint     LEAD_MAX_PS      = 3_500_000;
 
     arn_fifo_ledger ledger;
+    bit             judge_room;
 
-    function new(arn_tb_env test_env);
+    function new(arn_tb_env test_env, bit room);
       super.new(test_env);
+      judge_room = room;
     endfunction
 
     task preempt_trial(int trial, longint phase_ps, output real residence_ns,
@@ -621,6 +625,9 @@ package arn_tb_fifo_tests_pkg;
       int          reassembled;
       int          copies_expected;
       int          channel_errors;
+      longint      refused_before;
+      longint      refused_after;
+      longint      refused;
       longint      long_start_ps;
       longint      slice_ps;
       longint      lead_ps;
@@ -639,6 +646,7 @@ package arn_tb_fifo_tests_pkg;
       end while (express_port == egress || express_port == bulk_port);
       env.set_clock_phase(express_port, egress, phase_ps);
       reassembled = env.monitors[egress].reassembled;
+      env.read_counter(egress, STAT_QUEUE_DROP + BURST_CLASS, refused_before);
 
       // Long preemptable frame on the egress line
       bulk = build_frame(station(egress, 0), station(bulk_port, 0), long_bytes);
@@ -710,8 +718,11 @@ package arn_tb_fifo_tests_pkg;
       end
       env.drain();
       for (int p = 0; p < NUM_PORTS; p++) scoreboard.lossy_port[p] = 0;
+      env.read_counter(egress, STAT_QUEUE_DROP + BURST_CLASS, refused_after);
+      refused = refused_after - refused_before;
 
-      // Every class 6 copy to the egress port delivered whole and preemptable
+      // Every class 6 copy to the egress port delivered whole and preemptable,
+      // or counted as refused
       copies_expected = 0;
       channel_errors  = 0;
       foreach (bursts[p]) begin
@@ -728,9 +739,12 @@ package arn_tb_fifo_tests_pkg;
       check(copies_expected == (NUM_PORTS - 2) * BURST_FRAMES, $sformatf(
             "trial %0d: the model gives port %0d %0d class 6 copies, %0d broadcasts were sent",
             trial, egress, copies_expected, (NUM_PORTS - 2) * BURST_FRAMES));
-      check(copies_delivered == copies_expected, $sformatf(
-            "trial %0d: %0d of %0d class 6 copies to port %0d matched at the pins", trial,
-            copies_delivered, copies_expected, egress));
+      check(copies_delivered + refused == copies_expected, $sformatf(
+            "trial %0d: %0d of %0d class 6 copies to port %0d matched at the pins and %0d refused",
+            trial, copies_delivered, copies_expected, egress, refused));
+      check(!judge_room || refused == 0, $sformatf(
+            "trial %0d: %0d class 6 copies to port %0d refused at admission", trial, refused,
+            egress));
       check(channel_errors == 0, $sformatf(
             "trial %0d: %0d class 6 copies left port %0d as express frames", trial,
             channel_errors, egress));
@@ -742,8 +756,9 @@ package arn_tb_fifo_tests_pkg;
         return;
       end
       residence_ns = real'(scoreboard.watch_copy.seen_ps - express.last_byte_ps) / 1000.0;
-      $display("FIGURE %s trial %0d, class 5 from port %0d to port %0d behind port %0d and %0d class 6 copies, reserved FIFO at %0d frames, burst %.2f us into the long frame, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, %s)",
-               env.name, trial, express_port, egress, bulk_port, copies_delivered, reserved_level,
+      $display("FIGURE %s trial %0d, class 5 from port %0d to port %0d behind port %0d and %0d class 6 copies (%0d refused), reserved FIFO at %0d frames, burst %.2f us into the long frame, clock %0d ps after egress: %.1f ns = %.1f core cycles = %.1f byte times (limit %.1f ns, %s)",
+               env.name, trial, express_port, egress, bulk_port, copies_delivered, refused,
+               reserved_level,
                real'(lead_ps) / 1.0e6, phase_ps, residence_ns, residence_ns / CORE_PERIOD_NS,
                residence_ns / BYTE_TIME_NS, LIMIT_NS, make_target());
     endtask
@@ -796,7 +811,7 @@ package arn_tb_fifo_tests_pkg;
           worst_ns    = residence_ns;
           worst_trial = trial;
         end
-        check(residence_ns <= LIMIT_NS, $sformatf(
+        check(judge_room || residence_ns <= LIMIT_NS, $sformatf(
               "trial %0d: class 5 residence %.1f ns exceeds the limit of 120 core cycles plus 143 byte times (%.1f ns)",
               trial, residence_ns, LIMIT_NS));
         env.wait_cycles($urandom_range(10, 50));
@@ -815,10 +830,11 @@ package arn_tb_fifo_tests_pkg;
       check(frames == TRIALS * (NUM_PORTS - 2) * BURST_FRAMES && expected_copies > 0, $sformatf(
             "%0d class 6 broadcasts noted with %0d copies, %0d sent", frames, expected_copies,
             TRIALS * (NUM_PORTS - 2) * BURST_FRAMES));
-      check(delivered_copies == expected_copies, $sformatf(
-            "%0d of %0d class 6 copies matched at the pins", delivered_copies, expected_copies));
-      check(drops_after == drops_before, $sformatf("%0d copies refused at admission",
-                                                   drops_after - drops_before));
+      check(expected_copies - delivered_copies == drops_after - drops_before, $sformatf(
+            "%0d of %0d class 6 copies matched at the pins, %0d copies refused at admission",
+            delivered_copies, expected_copies, drops_after - drops_before));
+      check(!judge_room || drops_after == drops_before, $sformatf(
+            "%0d copies refused at admission", drops_after - drops_before));
       check_merge_tx();
       env.check_counters();
     endtask
@@ -828,20 +844,21 @@ package arn_tb_fifo_tests_pkg;
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic arn_tb_test create_fifo_test(string name, arn_tb_env env);
-    arn_test_reserved_flood           reserved_flood;
-    arn_test_mask_write_load          mask_write_load;
-    arn_test_residence_reserved_burst residence;
-    arn_test_residence_others         others;
-    arn_test_residence_preempt_reserved preempt_reserved;
+    arn_test_reserved_flood             reserved_flood;
+    arn_test_mask_write_load            mask_write_load;
+    arn_test_residence_reserved_burst   residence;
+    arn_test_residence_others           others;
+    arn_test_residence_preempt_reserved preempt;
     case (name)
-      "reserved_flood":            begin reserved_flood = new(env);  return reserved_flood;  end
-      "mask_write_load":           begin mask_write_load = new(env); return mask_write_load; end
-      "residence_reserved_burst":  begin residence = new(env, 7);    return residence;       end
-      "residence_express_burst":   begin residence = new(env, 4);    return residence;       end
-      "residence_express_others":  begin others = new(env, 0);       return others;          end
-      "residence_reserved_others": begin others = new(env, 1);       return others;          end
-      "residence_preempt_reserved": begin preempt_reserved = new(env); return preempt_reserved; end
-      default:                     return null;
+      "reserved_flood":             begin reserved_flood = new(env);  return reserved_flood;  end
+      "mask_write_load":            begin mask_write_load = new(env); return mask_write_load; end
+      "residence_reserved_burst":   begin residence = new(env, 7);    return residence;       end
+      "residence_express_burst":    begin residence = new(env, 4);    return residence;       end
+      "residence_express_others":   begin others = new(env, 0);       return others;          end
+      "residence_reserved_others":  begin others = new(env, 1);       return others;          end
+      "residence_preempt_reserved": begin preempt = new(env, 0);      return preempt;         end
+      "reserved_burst_room":        begin preempt = new(env, 1);      return preempt;         end
+      default:                      return null;
     endcase
   endfunction
 
