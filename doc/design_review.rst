@@ -846,3 +846,83 @@ The MAC's start threshold and resume rule (Port MAC, sections 3.2 and
 ``TX_THRESHOLD`` 0 to 3, frames of two, three, and four or more words, and a
 resumed fragment. R5-9 is the one place where they conflict with the
 scheduler's document.
+
+1.9 Review of port parking, express starts at the limit and the turns of the reserved FIFO
+------------------------------------------------------------------------------------------
+
+The parking of ports whose lines cannot drain, the express starts at the
+frame start limit, the stop input of the port MAC and the turns between
+express and preemptable reserved copies in the queue manager were reviewed
+from their documents and RTL, while they were being made, by a reviewer who
+had no part in them. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R6-1
+     - Twelve ports at the limit. The victim of an express start is the
+       lowest busy port with a preemptable frame, also one whose preemption
+       is not active (PMAC_MASK 0x0F, MM_CONTROL 0). Its 9,212-byte frame is
+       sent with SMD-E and cannot be cut, so the stop is acknowledged only at
+       its end, up to 7.4 us later. No other victim is tried while a stop of
+       any cause is unacknowledged, so the express frame misses the
+       residence target by microseconds.
+     - high
+     - Open.
+     - None yet.
+   * - R6-2
+     - Express requests at the limit are served by port index. Port 0, idle
+       with a preemptable frame waiting, receives 64-byte express frames at
+       line rate, and port 11 one express frame. Every swap goes to port 0,
+       whose next frame is ready when the swap is granted, so port 11 waits
+       for as long as the flood lasts.
+     - high
+     - Open.
+     - None yet.
+   * - R6-3
+     - A swap costs the victim's stop and cut: about 55 to 67 ns when the
+       victim can be cut at once, up to 118 ns when its fragment has just
+       begun and 270 ns at ADD_FRAG_SIZE 3. Swaps run one at a time. With
+       ``FRAME_PORT_LIMIT`` 1 in the default build and express frames to the
+       seven waiting ports within 40 ns, the seventh waits for seven swaps,
+       at least 385 ns more than without a wait.
+     - high
+     - Open.
+     - None yet. The figures are derived.
+   * - R6-4
+     - Every busy port held by the scheduler is parked, also when no port
+       waits, and its resume needs the reader's release and the MAC's stop
+       synchronizer. The fall of ``sch_mac_hold`` to the resumed byte takes
+       34.5 to 40.9 ns against the 25.6 ns of Egress Scheduler section
+       6.2.1. When the holds of eleven parked ports end together in the
+       twelve-port build, the eleventh, always the highest port, resumes
+       only when one of the ten ends its frame, up to 7.4 us into its window.
+     - high
+     - Open.
+     - None yet.
+   * - R6-5
+     - No port is a victim while every counted port has express work. With
+       ten busy ports sending 1,518-byte express frames, an express frame to
+       an idle port waits until a busy port's express frame ends, about
+       1.2 us.
+     - high
+     - Open.
+     - None yet. The figures are derived.
+   * - R6-6
+     - With the two groups taken in turn, a port under express load takes a
+       preemptable reserved copy on every second pick only. In the unit
+       case of a class-5 flood every 4 cycles with class-6 broadcasts of
+       PMAC_MASK 0x4F ports every 30 cycles, the 64-byte line rate, and
+       class-7 unicasts, 23 reserved copies were refused, 2 of them of class
+       7. Expansion with group 3 first refused none.
+     - high
+     - Open.
+     - A copy of ``unit-qm`` case ``reserved under flood`` with the class-6
+       stream broadcast, seeds 1 to 3 (23 of 1,200 copies refused, peak 18 of
+       21 entries, against none and 9 before).
