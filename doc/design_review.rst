@@ -866,13 +866,13 @@ had no part in them. The findings are listed in the following table.
      - Fix
      - Test or run
    * - R6-1
-     - Twelve ports at the limit. The victim of an express start is the
-       lowest busy port with a preemptable frame, also one whose preemption
-       is not active (PMAC_MASK 0x0F, MM_CONTROL 0). Its 9,212-byte frame is
-       sent with SMD-E and cannot be cut, so the stop is acknowledged only at
-       its end, up to 7.4 us later. No other victim is tried while a stop of
-       any cause is unacknowledged, so the express frame misses the
-       residence target by microseconds.
+     - Twelve ports at the limit. The victim of an express start is the lowest
+       busy port with a preemptable frame, also one whose preemption is not
+       active (PMAC_MASK 0x0F, MM_CONTROL 0). Its 9,212-byte frame is sent
+       with SMD-E and cannot be cut, so the stop is acknowledged only at its
+       end, up to 7.4 us later. No other victim is tried while a stop of any
+       cause is unacknowledged, so the express frame misses the residence
+       target by microseconds.
      - high
      - Open.
      - None yet.
@@ -886,43 +886,69 @@ had no part in them. The findings are listed in the following table.
      - Open.
      - None yet.
    * - R6-3
-     - A swap costs the victim's stop and cut: about 55 to 67 ns when the
-       victim can be cut at once, up to 118 ns when its fragment has just
-       begun and 270 ns at ADD_FRAG_SIZE 3. Swaps run one at a time. With
-       ``FRAME_PORT_LIMIT`` 1 in the default build and express frames to the
-       seven waiting ports within 40 ns, the seventh waits for seven swaps,
-       at least 385 ns more than without a wait.
+     - A swap costs the victim's stop and cut, 11 core cycles when the
+       victim's line is idle, up to 46 when its fragment has just begun and
+       about 119 at ADD_FRAG_SIZE 3. Swaps run one at a time. With
+       FRAME_PORT_LIMIT 1 in the default build and express frames to the seven
+       waiting ports within 40 ns, the seventh can wait for seven swaps, 171
+       to 716 ns more than without a wait.
      - high
      - Open.
-     - None yet. The figures are derived.
+     - None yet. The MAC's acknowledgement times are from make unit-mac_tx,
+       the sums are derived.
    * - R6-4
      - Every busy port held by the scheduler is parked, also when no port
-       waits, and its resume needs the reader's release and the MAC's stop
-       synchronizer. The fall of ``sch_mac_hold`` to the resumed byte takes
-       34.5 to 40.9 ns against the 25.6 ns of Egress Scheduler section
-       6.2.1. When the holds of eleven parked ports end together in the
-       twelve-port build, the eleventh, always the highest port, resumes
-       only when one of the ten ends its frame, up to 7.4 us into its window.
+       waits, and its resume needs the reader's release before the MAC's stop
+       synchronizer. The fall of sch_mac_hold to the resumed byte takes 28.1
+       to 34.5 ns against the 25.6 ns of Egress Scheduler section 6.2.1. When
+       the holds of eleven parked ports end together in the twelve-port build,
+       the eleventh, always the highest port, resumes only when one of the ten
+       ends its frame, up to 7.4 us into its window.
      - high
      - Open.
      - None yet.
    * - R6-5
-     - No port is a victim while every counted port has express work. With
-       ten busy ports sending 1,518-byte express frames, an express frame to
-       an idle port waits until a busy port's express frame ends, about
-       1.2 us.
+     - No port is a victim while every counted port has express work. With ten
+       busy ports sending 1,518-byte express frames, an express frame to an
+       idle port waits until a busy port's express frame ends, about 1.2 us.
      - high
      - Open.
      - None yet. The figures are derived.
    * - R6-6
      - With the two groups taken in turn, a port under express load takes a
-       preemptable reserved copy on every second pick only. In the unit
-       case of a class-5 flood every 4 cycles with class-6 broadcasts of
-       PMAC_MASK 0x4F ports every 30 cycles, the 64-byte line rate, and
-       class-7 unicasts, 23 reserved copies were refused, 2 of them of class
-       7. Expansion with group 3 first refused none.
+       preemptable reserved copy on every second pick only. In the unit case
+       of a class-5 flood every 4 cycles with class-6 broadcasts every 30
+       cycles, the 64-byte line rate, to ports with PMAC_MASK 0x4F and class-7
+       unicasts, 23 reserved copies were refused, 2 of them of class 7.
+       Expansion with group 3 first refused none.
      - high
      - Open.
-     - A copy of ``unit-qm`` case ``reserved under flood`` with the class-6
-       stream broadcast, seeds 1 to 3 (23 of 1,200 copies refused, peak 18 of
-       21 entries, against none and 9 before).
+     - A copy of unit-qm case reserved under flood with the class-6 stream
+       broadcast, seeds 1 to 3 (23 of 1,200 copies refused, peak 18 of 21
+       entries, against none and 9 before).
+   * - R6-7
+     - A held port whose express frames come back to back always has an
+       express job queued, so it is never parked, and it had no express
+       budget. Ten such ports keep a frame start on an idle port waiting for
+       as long as their express streams last, 24 us in a window of issue A
+       case 1, against the 16,403 ns of MIN_LATENCY plus LATENCY_SPREAD.
+     - high
+     - Open.
+     - None yet.
+   * - R6-8
+     - A port idle between frames at the limit needs a new swap for each
+       express frame. With a victim that has just resumed, a swap takes about
+       71 ns at ADD_FRAG_SIZE 0 and 224 ns at 3, so a 64-byte express stream
+       at line rate gets about 86% or 30% of its line and its queue grows.
+     - high
+     - Open.
+     - None yet. The figures are derived.
+   * - R6-9
+     - The port MAC's stop input was left unconnected in arn_switch by its own
+       commits. Merged alone, the floating stop holds ports at random, and
+       make lint fails on the three missing pins.
+     - high
+     - Open.
+     - build/top/default/arn_tb +TEST=gate_hold, seed 1, on the MAC's commits
+       alone: port 5 sent none of its class-7 frames, 136 errors. make lint-
+       verilator-default fails with PINMISSING.
