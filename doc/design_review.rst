@@ -866,89 +866,143 @@ had no part in them. The findings are listed in the following table.
      - Fix
      - Test or run
    * - R6-1
-     - Twelve ports at the limit. The victim of an express start is the lowest
-       busy port with a preemptable frame, also one whose preemption is not
-       active (PMAC_MASK 0x0F, MM_CONTROL 0). Its 9,212-byte frame is sent
+     - Twelve ports at the limit. The victim of an express start was the
+       lowest busy port with a preemptable frame, also one whose preemption is
+       not active (PMAC_MASK 0x0F, MM_CONTROL 0). Its 9,212-byte frame is sent
        with SMD-E and cannot be cut, so the stop is acknowledged only at its
-       end, up to 7.4 us later. No other victim is tried while a stop of any
-       cause is unacknowledged, so the express frame misses the residence
-       target by microseconds.
+       end, up to 7.4 us later, and no other victim was tried while a stop of
+       any cause was unacknowledged.
      - high
-     - Open.
-     - None yet.
+     - A victim needs active preemption (``mac_bm_preempt_active``), no hold,
+       five words in its preemptable FIFO and merge queue and no express work,
+       and only the token blocks the choice (Arnhem-TSN Buffer Manager,
+       section 5.2). The express frame starts beside its victim without
+       waiting for the cut. A victim whose preemption has just been disabled
+       is named in the known-issues list (section 4.4).
+     - ``unit-bm`` phase ``park express`` (express frames 6 and 7 cycles from
+       job to first word, bound 150). No top-level run of the case.
    * - R6-2
-     - Express requests at the limit are served by port index. Port 0, idle
+     - Express requests at the limit were served by port index. Port 0, idle
        with a preemptable frame waiting, receives 64-byte express frames at
-       line rate, and port 11 one express frame. Every swap goes to port 0,
-       whose next frame is ready when the swap is granted, so port 11 waits
-       for as long as the flood lasts.
+       line rate, and port 11 one express frame. Every swap went to port 0, so
+       port 11 waited for as long as the flood lasted.
      - high
-     - Open.
-     - None yet.
+     - Express requests are served by the age of the request (Arnhem-TSN
+       Buffer Manager, section 5.2).
+     - None.
    * - R6-3
-     - A swap costs the victim's stop and cut, 11 core cycles when the
-       victim's line is idle, up to 46 when its fragment has just begun and
-       about 119 at ADD_FRAG_SIZE 3. Swaps run one at a time. With
-       FRAME_PORT_LIMIT 1 in the default build and express frames to the seven
-       waiting ports within 40 ns, the seventh can wait for seven swaps, 171
-       to 716 ns more than without a wait.
+     - A swap cost the victim's stop and cut before the express frame could
+       start, 11 core cycles with the victim's line idle, up to 46 when its
+       fragment had just begun and about 119 at ADD_FRAG_SIZE 3, and swaps ran
+       one at a time. With ``FRAME_PORT_LIMIT`` 1 in the default build and
+       express frames to seven waiting ports within 40 ns, the seventh could
+       wait for seven swaps, 171 to 716 ns.
      - high
-     - Open.
-     - None yet. The MAC's acknowledgement times are from make unit-mac_tx,
-       the sums are derived.
+     - The express frame starts at once beside its victim, and up to two ports
+       beyond the limit are counted until their victims are parked (Arnhem-TSN
+       Buffer Manager, section 5.1). The reads beside a victim at an
+       addFragSize above 0 are named in the known-issues list (section 4.4).
+       R6-11 shows a case outside the bound of section 5.1.
+     - Acknowledgement times from ``make unit-mac_tx`` (Arnhem-TSN Port MAC,
+       section 3.6). The sums are derived.
    * - R6-4
-     - Every busy port held by the scheduler is parked, also when no port
-       waits, and its resume needs the reader's release before the MAC's stop
-       synchronizer. The fall of sch_mac_hold to the resumed byte takes 28.1
-       to 34.5 ns against the 25.6 ns of Egress Scheduler section 6.2.1. When
-       the holds of eleven parked ports end together in the twelve-port build,
-       the eleventh, always the highest port, resumes only when one of the ten
+     - Every busy port held by the scheduler was parked, also when no port
+       waited, so its resume needed the reader's release before the MAC's stop
+       synchronizer, 28.1 to 34.5 ns from the fall of ``sch_mac_hold`` against
+       the 25.6 ns of Arnhem-TSN Egress Scheduler, section 6.2.1. When the
+       holds of eleven parked ports end together in the twelve-port build, the
+       eleventh, always the highest port, resumes only when one of the ten
        ends its frame, up to 7.4 us into its window.
      - high
-     - Open.
-     - None yet.
+     - A hold or a clear ``TX_ENABLE`` parks a port only while a port that is
+       not parked waits, so an uncontended hold resumes as before. The resume
+       of a parked port through the start order and the joint release beyond
+       the limit are stated in Egress Scheduler, section 6.2.1, and named in
+       the known-issues list (section 4.4).
+     - None.
    * - R6-5
      - No port is a victim while every counted port has express work. With ten
        busy ports sending 1,518-byte express frames, an express frame to an
        idle port waits until a busy port's express frame ends, about 1.2 us.
      - high
-     - Open.
-     - None yet. The figures are derived.
+     - Open, and named in the known-issues list (section 4.4).
+     - None. The figures are derived.
    * - R6-6
-     - With the two groups taken in turn, a port under express load takes a
-       preemptable reserved copy on every second pick only. In the unit case
-       of a class-5 flood every 4 cycles with class-6 broadcasts every 30
-       cycles, the 64-byte line rate, to ports with PMAC_MASK 0x4F and class-7
-       unicasts, 23 reserved copies were refused, 2 of them of class 7.
-       Expansion with group 3 first refused none.
+     - With express and preemptable reserved copies taken strictly in turn, a
+       port under express load took a preemptable reserved copy on every
+       second pick only. In the unit case of a class-5 flood every 4 cycles
+       with class-6 broadcasts to ports with PMAC_MASK 0x4F every 30 cycles,
+       the 64-byte line rate, and class-7 unicasts, 23 of 1,200 reserved
+       copies were refused, 2 of them of class 7. Expansion with group 3 first
+       refused none.
      - high
-     - Open.
-     - A copy of unit-qm case reserved under flood with the class-6 stream
-       broadcast, seeds 1 to 3 (23 of 1,200 copies refused, peak 18 of 21
-       entries, against none and 9 before).
+     - While express copies to a port wait in two entries of the express FIFO
+       or more, the port takes two preemptable reserved copies for each
+       express copy (Arnhem-TSN Queue Manager, section 2.3). The twelve-port
+       build still refuses copies under the broadcast variant, as does
+       expansion with group 3 first, which the known-issues list names
+       (section 4.5).
+     - ``unit-qm`` case ``reserved under flood``, which now includes the
+       broadcast variant, seeds 1, 2, 3 and 7: none of 1,500 refused, peak 9
+       of 21. The bench compiled for twelve ports refused 408 of 2,300 (23
+       with group 3 first).
    * - R6-7
-     - A held port whose express frames come back to back always has an
-       express job queued, so it is never parked, and it had no express
-       budget. Ten such ports keep a frame start on an idle port waiting for
-       as long as their express streams last, 24 us in a window of issue A
-       case 1, against the 16,403 ns of MIN_LATENCY plus LATENCY_SPREAD.
+     - A held port whose express frames came back to back always had an
+       express job queued, so it was never parked, and it had no express
+       budget. Ten such ports kept a frame start on an idle port waiting for
+       as long as their express streams lasted, 24 us in a Set-And-Hold-MAC
+       window of that length in the twelve-port build, against 16,403 ns of
+       MIN_LATENCY plus LATENCY_SPREAD.
      - high
-     - Open.
-     - None yet.
+     - The express budget applies to held ports, and a held port that has
+       spent it parks between express frames (Arnhem-TSN Buffer Manager,
+       section 5.2).
+     - None.
    * - R6-8
-     - A port idle between frames at the limit needs a new swap for each
-       express frame. With a victim that has just resumed, a swap takes about
-       71 ns at ADD_FRAG_SIZE 0 and 224 ns at 3, so a 64-byte express stream
-       at line rate gets about 86% or 30% of its line and its queue grows.
+     - Each express frame of a port idle at the limit takes a victim, always
+       the lowest-indexed candidate, whose preemptable frame is cut and waits
+       in the start order. A stream of 64-byte express frames to one port cuts
+       the same victim after each of its releases, so that port sends little
+       more than its minimum fragments, also when its preemptable class
+       carries a reserved stream.
      - high
-     - Open.
-     - None yet. The figures are derived.
+     - Open. The cut per victim is named in the known-issues list (section
+       4.4).
+     - None. Derived from the RTL.
    * - R6-9
-     - The port MAC's stop input was left unconnected in arn_switch by its own
-       commits. Merged alone, the floating stop holds ports at random, and
+     - The port MAC's stop input was not connected in ``arn_switch`` by its
+       own commits. Merged alone, the floating stop holds ports at random, and
        make lint fails on the three missing pins.
      - high
+     - The MAC's commits are merged only together with the reader's, which
+       wires the three signals in ``arn_switch``.
+     - ``build/top/default/arn_tb +TEST=gate_hold``, seed 1, with the MAC's
+       commits alone: port 5 sent none of its class-7 frames, 136 errors, and
+       ``make lint-verilator-default`` failed with PINMISSING.
+   * - R6-10
+     - The token is taken from the registered oldest express request, which
+       still names the owner in the cycle after its express frame starts, so
+       one express request takes a second token and stops a second victim.
+       Both preemptable frames are cut for one 64-byte frame, and the count
+       falls below the limit.
+     - high
      - Open.
-     - build/top/default/arn_tb +TEST=gate_hold, seed 1, on the MAC's commits
-       alone: port 5 sent none of its class-7 frames, 136 errors. make lint-
-       verilator-default fails with PINMISSING.
+     - A copy of ``unit-bm`` on the first parking reader with a phase of its
+       own (limit 5, ports 0 to 4 busy with 9,000-byte preemptable frames, a
+       64-byte express frame to waiting port 5), seed 1: ports 0 and 1 stopped
+       and parked, four ports counted.
+   * - R6-11
+     - A victim's stop is withdrawn when an express job reaches the victim,
+       but the express frame that took its place has started, so the count
+       stays above the limit with no victim outstanding until a port ends its
+       frame. The overlap of Arnhem-TSN Buffer Manager, section 5.1, assumes
+       that every victim parks. Two such tokens with 9,216-byte express frames
+       keep twelve lines draining in the twelve-port build for about 3,300
+       cycles, 1.042 reads a cycle before the CPU and fill shares.
+     - high
+     - Open.
+     - The same copy of ``unit-bm`` with preemption active on port 0 only and
+       a 64-byte express frame released to port 0 as its stop rose, seed 1:
+       six ports counted against a limit of 5, with no victim outstanding, for
+       950 of 4,000 cycles. The checker does not see it, because it tests only
+       a rise of the count.
