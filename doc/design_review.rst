@@ -903,8 +903,9 @@ had no part in them. The findings are listed in the following table.
        Buffer Manager, section 5.1). The reads beside a victim at an
        addFragSize above 0 are named in the known-issues list (section 4.4).
        R6-11 shows a case outside the bound of section 5.1.
-     - Acknowledgement times from ``make unit-mac_tx`` (Arnhem-TSN Port MAC,
-       section 3.6). The sums are derived.
+     - ``make top-large.residence_start_order``, seeds 1 and 2, passes with
+       the parking reader (worst 231.6 ns). Acknowledgement times from ``make
+       unit-mac_tx`` (Arnhem-TSN Port MAC, section 3.6). The sums are derived.
    * - R6-4
      - Every busy port held by the scheduler was parked, also when no port
        waited, so its resume needed the reader's release before the MAC's stop
@@ -919,7 +920,9 @@ had no part in them. The findings are listed in the following table.
        of a parked port through the start order and the joint release beyond
        the limit are stated in Egress Scheduler, section 6.2.1, and named in
        the known-issues list (section 4.4).
-     - None.
+     - ``make top-large.start_limit_hold``, seed 1, passes, but its latency
+       probe reports port 11 taking 1,693.5 ns from the release to its start
+       against 25.6 ns, which fails the run with ``+sch_latency``.
    * - R6-5
      - No port is a victim while every counted port has express work. With ten
        busy ports sending 1,518-byte express frames, an express frame to an
@@ -970,14 +973,14 @@ had no part in them. The findings are listed in the following table.
        4.4).
      - None. Derived from the RTL.
    * - R6-9
-     - The port MAC's stop input was not connected in ``arn_switch`` by its
-       own commits. Merged alone, the floating stop holds ports at random, and
-       make lint fails on the three missing pins.
+     - The port MAC's stop input is not connected in ``arn_switch`` on the
+       MAC's branch. Merged alone, the floating stop holds ports at random,
+       and make lint fails on the three missing pins.
      - high
-     - The MAC's commits are merged only together with the reader's, which
-       wires the three signals in ``arn_switch``.
+     - The MAC's branch is merged only together with the reader's, which wires
+       the three signals in ``arn_switch``.
      - ``build/top/default/arn_tb +TEST=gate_hold``, seed 1, with the MAC's
-       commits alone: port 5 sent none of its class-7 frames, 136 errors, and
+       branch alone: port 5 sent none of its class-7 frames, 136 errors, and
        ``make lint-verilator-default`` failed with PINMISSING.
    * - R6-10
      - The token is taken from the registered oldest express request, which
@@ -1006,3 +1009,15 @@ had no part in them. The findings are listed in the following table.
        six ports counted against a limit of 5, with no victim outstanding, for
        950 of 4,000 cycles. The checker does not see it, because it tests only
        a rise of the count.
+   * - R6-12
+     - While the reserved FIFO is filling and other express copies to a port
+       wait, two preemptable reserved copies go ahead of each of its express
+       copies, so a burst of express copies to one port is linked one per
+       three rounds of all ports, 173 ns in the twelve-port build, slower than
+       the 67.2 ns of a 64-byte frame on the line. Behind 30 class-6 copies,
+       the fourth of four 64-byte express frames to one port waits about 430
+       ns more than its head bound and the line time ahead explain.
+     - medium
+     - Open.
+     - None. The figures are derived from Arnhem-TSN Queue Manager, section
+       2.3.
