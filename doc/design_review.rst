@@ -922,7 +922,9 @@ had no part in them. The findings are listed in the following table.
        the known-issues list (section 4.4).
      - ``make top-large.start_limit_hold``, seed 1, passes, but its latency
        probe reports port 11 taking 1,693.5 ns from the release to its start
-       against 25.6 ns, which fails the run with ``+sch_latency``.
+       against 25.6 ns, which fails the run with ``+sch_latency``. ``make top-
+       default.gate_hold`` with ``+sch_latency``, seed 1, passes, with free-
+       line releases of 19.3 to 22.4 ns.
    * - R6-5
      - No port is a victim while every counted port has express work. With ten
        busy ports sending 1,518-byte express frames, an express frame to an
