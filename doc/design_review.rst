@@ -902,7 +902,6 @@ had no part in them. The findings are listed in the following table.
        beyond the limit are counted until their victims are parked (Arnhem-TSN
        Buffer Manager, section 5.1). The reads beside a victim at an
        addFragSize above 0 are named in the known-issues list (section 4.4).
-       R6-11 shows a case outside the bound of section 5.1.
      - ``make top-large.residence_start_order``, seeds 1 and 2, passes with
        the parking reader (worst 231.6 ns). Acknowledgement times from ``make
        unit-mac_tx`` (Arnhem-TSN Port MAC, section 3.6). The sums are derived.
@@ -964,16 +963,19 @@ had no part in them. The findings are listed in the following table.
        section 5.2).
      - None.
    * - R6-8
-     - Each express frame of a port idle at the limit takes a victim, always
+     - Each express frame of a port idle at the limit took a victim, always
        the lowest-indexed candidate, whose preemptable frame is cut and waits
        in the start order. A stream of 64-byte express frames to one port cuts
        the same victim after each of its releases, so that port sends little
        more than its minimum fragments, also when its preemptable class
        carries a reserved stream.
      - high
-     - Open. The cut per victim is named in the known-issues list (section
-       4.4).
-     - None. Derived from the RTL.
+     - Victims are taken in turn after the last one (Arnhem-TSN Buffer
+       Manager, section 5.2). Every express request at the limit still cuts
+       one victim, which the known-issues list (section 4.4) names.
+     - The copy of ``unit-bm`` named under R6-10, run on the reader with
+       victims in turn, seed 1: two express requests took ports 1 and 2 in
+       turn, not port 0 twice.
    * - R6-9
      - The port MAC's stop input is not connected in ``arn_switch`` on the
        MAC's branch. Merged alone, the floating stop holds ports at random,
@@ -991,11 +993,14 @@ had no part in them. The findings are listed in the following table.
        Both preemptable frames are cut for one 64-byte frame, and the count
        falls below the limit.
      - high
-     - Open.
+     - The token owner is taken from the present requests, and no other start
+       is granted while the token is held. The ``unit-bm`` phase ``park
+       express`` fails when more than one victim is stopped for its frame.
      - A copy of ``unit-bm`` on the first parking reader with a phase of its
        own (limit 5, ports 0 to 4 busy with 9,000-byte preemptable frames, a
        64-byte express frame to waiting port 5), seed 1: ports 0 and 1 stopped
-       and parked, four ports counted.
+       and parked, four ports counted. On the mended reader one victim (port
+       1) was stopped and parked, and five ports stayed counted.
    * - R6-11
      - A victim's stop is withdrawn when an express job reaches the victim,
        but the express frame that took its place has started, so the count
@@ -1005,12 +1010,15 @@ had no part in them. The findings are listed in the following table.
        keep twelve lines draining in the twelve-port build for about 3,300
        cycles, 1.042 reads a cycle before the CPU and fill shares.
      - high
-     - Open.
+     - A victim's stop is kept until it parks, and its express frame is then
+       the request of a parked port (Arnhem-TSN Buffer Manager, section 5.3).
      - The same copy of ``unit-bm`` with preemption active on port 0 only and
        a 64-byte express frame released to port 0 as its stop rose, seed 1:
        six ports counted against a limit of 5, with no victim outstanding, for
        950 of 4,000 cycles. The checker does not see it, because it tests only
-       a rise of the count.
+       a rise of the count. On the mended reader port 0 parked with its
+       express job waiting, and no cycle of 4,000 had more than five ports
+       counted with no victim outstanding.
    * - R6-12
      - While the reserved FIFO is filling and other express copies to a port
        wait, two preemptable reserved copies go ahead of each of its express
@@ -1020,6 +1028,6 @@ had no part in them. The findings are listed in the following table.
        the fourth of four 64-byte express frames to one port waits about 430
        ns more than its head bound and the line time ahead explain.
      - medium
-     - Open.
-     - None. The figures are derived from Arnhem-TSN Queue Manager, section
-       2.3.
+     - Open. Arnhem-TSN Queue Manager, section 2.3, states the rate, and the
+       known-issues list names the wait (section 4.5).
+     - None. The figures are derived from Queue Manager, section 2.3.
