@@ -158,20 +158,23 @@ of ``make synth``, on a copy of this revision's tree, with at most three
 units at a time. The last column gives the mapping script (section 4). A
 unit marked ``not finished`` was still being synthesized when the figures
 were taken, and one marked ``not started`` was waiting for its turn (section
-6). The buffer manager and queue manager rows were taken again on the RTL
-with the queue manager's expansion by port and the reader's start order.
-The queue manager now has 90,112 cells before mapping, above the limit of
-the speed script (section 4). Every unit meets both clocks.
+6). The buffer manager, port MAC and queue manager rows were taken again,
+one unit per run with at most two runs at a time (``syn/synth.sh -b default
+-j 1 UNIT``), on the RTL with the reader's transmit stop and parking, the
+port MAC's transmit stop and the queue manager's turns between express and
+preemptable reserved copies. The queue manager has 91,813 cells before
+mapping, above the limit of the speed script (section 4). Every unit meets
+both clocks.
 
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
 Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
-``arn_buffer_manager``   209,553   26,852 18,599   16 35       153       -         -          single
+``arn_buffer_manager``   209,587   26,862 18,698   16 70       121       -         -          single
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
-``arn_port_mac``          70,096    9,337  9,985    4 735      468       2049      1512       speed
-``arn_queue_manager``     99,769   14,018 17,565    4 907      220       -         -          single
+``arn_port_mac``          69,832    9,319  9,995    4 735      474       2031      1512       speed
+``arn_queue_manager``     99,582   14,017 17,592    4 909      280       -         -          single
 ``arn_mgmt``              62,607    8,584 10,045   21 941      375       -         -          speed
 ``arn_egress_editor``     40,947    5,569  6,139    0 826      1067      -         -          speed
 ``arn_frer``              13,550    1,746  1,620    3 726      56        -         -          speed
@@ -223,45 +226,60 @@ meter stages of section 4.2 (PSFP), the gate engine of section 3.4 (egress
 scheduler) and the reset of the CPU port's last flag (management, whose
 netlist was made again for section 8.1 with 54,441 cells). It also predates
 the crossing bounds of section 2, so the port MAC's XGMII columns here leave
-every crossing out.
+every crossing out. Nor does it contain the reader's transmit stop and
+parking, the port MAC's transmit stop or the queue manager's turns (section
+3.1).
 
 3.3 Large build
 ---------------
 
 The figures of the large build are given in the following table, from
 ``syn/synth.sh -b large UNIT``, the script and settings of ``make
-synth-large``, run in the same way as the default build. Every unit that finished meets
-the core clock on register paths. The forwarding unit misses its port budget
+synth-large``, run in the same way as the default build. Every unit that
+finished meets the core clock on register paths except the buffer manager
+(below). The forwarding unit misses its port budget
 by 251 ps on 362 endpoints, from ``mac_fwd_word`` through the twelve-way
 ingress arbiter (``fwd_mac_ready``, ``arb_word_s1`` and ``arb_ts_s1``).
 
-======================== ======= ======== ====== ==== ======== ========== ========= ========== ============
-Unit                       Cells Area um2  Flops RAMs Core reg Core port  XGMII reg XGMII port Script
-======================== ======= ======== ====== ==== ======== ========== ========= ========== ============
-``arn_buffer_manager``         -        -      -    - -        -          -         -          stopped
-``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58         -         -          single
-``arn_psfp``             100,531   13,871 15,286    8 85       399        -         -          single
-``arn_forward``          116,445   16,813 19,571   12 361      -251 (362) -         -          single
-``arn_port_mac``               -        -      -    - -        -          -         -          not finished
-``arn_queue_manager``    153,749   21,413 26,042    4 755      204        -         -          single
-``arn_mgmt``              73,010    9,872 11,286   21 954      307        -         -          speed
-``arn_egress_editor``     55,421    7,582  8,547    0 733      982        -         -          speed
-``arn_frer``              13,940    1,790  1,658    3 712      92         -         -          speed
-``arn_time_base``         20,475    2,965  3,423    0 957      810        -         -          speed
-======================== ======= ======== ====== ==== ======== ========== ========= ========== ============
+======================== ======= ======== ====== ==== =========== ========== ========= ========== ============
+Unit                       Cells Area um2  Flops RAMs Core reg    Core port  XGMII reg XGMII port Script
+======================== ======= ======== ====== ==== =========== ========== ========= ========== ============
+``arn_buffer_manager``   323,475   41,389 27,519   16 -116 (435)  -1 (2)     -         -          single
+``arn_egress_scheduler`` 145,910   19,828 17,139    4 102         58         -         -          single
+``arn_psfp``             100,531   13,871 15,286    8 85          399        -         -          single
+``arn_forward``          116,445   16,813 19,571   12 361         -251 (362) -         -          single
+``arn_port_mac``               -        -      -    - -           -          -         -          not finished
+``arn_queue_manager``    153,532   21,470 26,081    4 668         163        -         -          single
+``arn_mgmt``              73,010    9,872 11,286   21 954         307        -         -          speed
+``arn_egress_editor``     55,421    7,582  8,547    0 733         982        -         -          speed
+``arn_frer``              13,940    1,790  1,658    3 712         92         -         -          speed
+``arn_time_base``         20,475    2,965  3,423    0 957         810        -         -          speed
+======================== ======= ======== ====== ==== =========== ========== ========= ========== ============
 
-The large buffer manager (420,765 cells before mapping) was stopped 80
-minutes into its run, 19 minutes into mapping. A later run of the ranked
-reader without the three frame FIFOs (``syn/synth.sh -b large
-arn_buffer_manager``) finished in about 10 minutes with 318,823 cells and
-misses the core clock by 95 ps on 420 register endpoints and by 82 ps on 3
-port endpoints, all in admission's per-queue counter update
-(``ref_adm_uncharge`` and ``class_hot_s1`` to ``count_q``, and the input
-``qm_bm_job`` to ``desc_shared_used_q``). The reader keeps 122 ps or more.
-The same run on the reader with the start order and the preemptable line
-reserve gives 321,842 cells (41,171 um2) and misses the core clock by 95 ps
-on 351 register endpoints, again in admission (``class_hot_s1`` to
-``count_q``), and meets the port budget by 14 ps. The egress
+The buffer manager (436,703 cells before mapping, about 30 minutes on the
+shared machine) was run on the reader with the transmit stop and parking. It
+misses the core clock by 116 ps on 435 register endpoints, all in
+admission's per-queue counter update (``ref_adm_uncharge`` and
+``class_hot_s1`` to ``count_q``, ``admit_s2`` to ``space_minus_q``), and
+its port budget by 1 ps on 2 endpoints, from the input ``mgmt_bm_req`` to
+``pool_q`` of ``arn_bm_regs``. The reader before that change gave 321,842
+cells in the same run and missed by 95 ps on 351 register endpoints on the
+same admission paths, and met the port budget by 14 ps. The change touches
+neither admission nor the register block, so it adds no failing path of its
+own. The larger miss and the port miss are put down to the single-pass
+script, which maps the larger unit differently. The reader's worst path,
+from the read pointer of a job FIFO to the data RAM address, keeps 97 ps
+(189 ps before the change), and every path into a reader flop keeps 168 ps
+(234 ps before). These reader figures were read from the netlists of both
+runs with an OpenSTA query of the paths that start or end at a flop of
+``u_reader``, which ``syn/sta.tcl`` does not write. The loss is the same on
+every end of the read's port choice, which now also takes the parked and
+stopped ports into account.
+
+The queue manager (145,147 cells before mapping) has its worst register
+paths from the read pointer of the expansion (``rd_ptr_q``) to
+``copy_mask_q`` (668 ps) and to ``choice_q`` (685 ps), which also carries
+the count of preemptable reserved picks and the crowding test. The egress
 scheduler differs from the default build only in the reset values of five
 flops.
 
@@ -363,52 +381,59 @@ the flow's speed script to 70,409 cells.
 ------------------------
 
 The buffer manager is mapped with the single-pass ``abc`` script (section
-4). It meets the core clock with 45 ps of slack on register paths and 119 ps
-on port paths (``syn/synth.sh -b default arn_buffer_manager``, section 3.1). Its worst paths are listed in
-the following table, with their start and end named as in the RTL and their
-slack in ps.
+4). It meets the core clock with 70 ps of slack on register paths and 121 ps
+on port paths (``syn/synth.sh -b default -j 1 arn_buffer_manager``, section
+3.1). Its worst paths are listed in the following table, with their start
+and end named as in the RTL and their slack in ps.
 
 ================================================ ============================================ =======
 Start                                            End                                          Slack
 ================================================ ============================================ =======
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``             45
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``             51
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``            60
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``shared_used_q``       131
-port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``             119
-port ``qm_bm_job``                               ``arn_bm_admission`` ``desc_shared_used_q``  138
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``                   170
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``             70
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``             84
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``            108
+``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q``       134
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``shared_used_q``       221
+``arn_fifo`` ``u_reader`` job FIFO ``rd_ptr_q``  data RAM address                             275
+port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``             121
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``                   134
+port ``qm_bm_job``                               ``arn_bm_admission`` ``desc_shared_used_q``  177
 ================================================ ============================================ =======
 
 3.7 Port MAC clock crossings
 ----------------------------
 
-The default port MAC has 80 crossing endpoints from ``core_clk`` to
-``xgmii_clk`` and 254 from ``xgmii_clk`` to ``core_clk``, all under the max
-delay of section 2, and every one meets it (``syn/synth.sh -b default
-arn_port_mac``, ``crossings.txt``, 70,096 cells). They are grouped in the
+The default port MAC has 81 crossing endpoints from ``core_clk`` to
+``xgmii_clk`` and 256 from ``xgmii_clk`` to ``core_clk``, all under the max
+delay of section 2, and every one meets it (``syn/synth.sh -b default -j 1
+arn_port_mac``, ``crossings.txt``, 69,832 cells). They are grouped in the
 following table, with the worst slack of each group in ps against the
-2,222 ps bound.
+2,222 ps bound. The transmit stop of the reader and its stopped report cross
+through two-stage synchronizers of their own and take the same max delay as
+the other crossings, so the constraints did not change for them.
 
 ================================================================= ========== ==== =====
 Crossing                                                          Into       Ends Slack
 ================================================================= ========== ==== =====
 Port ``sch_mac_hold`` to ``u_hold_sync``, after its 667 ps budget XGMII         1  1512
-Joint reset handshake bits of the transmit and receive FIFOs      XGMII         8  2049
+Port ``bm_mac_stop`` to ``u_stop_sync``, after its 667 ps budget  XGMII         1  1520
+Joint reset handshake bits of the transmit and receive FIFOs      XGMII         8  2048
 Gray pointers of the four FIFOs                                   XGMII        20  2051
 Configuration values to ``u_cfg_sync.u_value_sync``               XGMII        33  2065
-Configuration enables to ``u_cfg_sync.u_enable_sync``             XGMII         4  2065
+Configuration enables to ``u_cfg_sync.u_enable_sync``             XGMII         4  2031
 Transmit frame counts to ``u_frames_sync``                        XGMII        12  2066
 Progress acknowledge of ``arn_mm_tx_report``                      XGMII         1  2079
 Sweep done to ``u_cfg_sync.u_init_done_sync``                     XGMII         1  2093
 Gray pointers of the four FIFOs                                   core         20  2012
-Verify status to ``u_regs.u_status_sync``                         core          3  2023
+Verify status to ``u_regs.u_status_sync``                         core          3  2028
 Progress snapshot of ``arn_mm_tx_report`` to ``mac_sch_*``        core         21  2034
-Joint reset handshake bits of the transmit and receive FIFOs      core          6  2034
-Preemption active to ``u_active_sync``                            core          1  2052
-Gray event counters to the register synchronizers                 core        192  2073
-Progress request toggle of ``arn_mm_tx_report``                   core          1  2068
+Joint reset handshake bits of the transmit and receive FIFOs      core          6  2070
+Preemption active to ``u_active_sync``                            core          1  2033
+Gray event counters to the register synchronizers                 core        192  2067
+Progress request toggle of ``arn_mm_tx_report``                   core          1  2069
 Timestamp and drop toggles                                        core         10  2078
+Merge queue reserve to ``u_reserve_sync``                         core          1  2093
+Stopped report ``u_tx.stopped_q`` to ``u_stopped_sync``           core          1  2093
 ================================================================= ========== ==== =====
 
 The FIFO storage read does not appear, because the storage is a black box
@@ -536,7 +561,12 @@ The following checks are not part of these runs:
   this run nor the register file macro of layout has an arc from write to
   read (section 2).
 - The crossing bounds of section 2 were timed on the default port MAC only.
-  The port MAC of the small and large builds was not run again with them.
+  The port MAC of the small and large builds was not run again with them,
+  nor with the transmit stop.
+- The buffer manager, port MAC and queue manager rows of sections 3.1 and
+  3.3 come from runs of one unit each, on the RTL of each change before the
+  three were joined. The three changes touch separate units, but no run was
+  made on the joined tree.
 - The read multiplexer of a RAM that stays in flops is not timed (section
   1.1).
 
