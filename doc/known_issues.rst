@@ -171,13 +171,14 @@ below.
   present RTL (Arnhem-TSN Synthesis and Timing, sections 3 and 6). Their
   units were run one by one with the same script on a machine at a load of
   about 50. Of these, the large port MAC had not finished when the figures
-  were taken. The large buffer manager was run once, on the ranked reader
-  without the queue manager's three frame FIFOs (``syn/synth.sh -b large
-  arn_buffer_manager``, 318,823 cells): it misses the core clock by 95 ps on
-  420 register endpoints and by 82 ps on 3 port endpoints, all in the
+  were taken. The large buffer manager with the parking reader misses the
+  core clock by 96 to 116 ps on 352 to 435 register endpoints and its port
+  budget by 1 to 19 ps on 2 or 3 endpoints, in two runs of ``syn/synth.sh
+  -b large arn_buffer_manager`` on two revisions of the reader, all in the
   per-queue counter update of admission (``ref_adm_uncharge`` and
-  ``class_hot_s1`` to ``count_q`` over 104 queues, and the input
-  ``qm_bm_job`` to ``desc_shared_used_q``). The reader has 122 ps or more.
+  ``class_hot_s1`` to ``count_q`` and ``spare_s2``, and the input
+  ``qm_bm_job`` to ``spare_s2`` and ``count_q``). The reader keeps 97 ps
+  or more.
   Every other unit that finished meets both clocks. The large forwarding unit meets the
   core clock on register paths (361 ps) but misses its port budget by 251 ps
   on 362 endpoints, from ``mac_fwd_word`` to the combinational

@@ -169,7 +169,7 @@ both clocks.
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
 Unit                       Cells Area um2  Flops RAMs Core reg Core port XGMII reg XGMII port Script
 ======================== ======= ======== ====== ==== ======== ========= ========= ========== ======
-``arn_buffer_manager``   209,587   26,862 18,698   16 70       121       -         -          single
+``arn_buffer_manager``   208,656   26,807 18,701   16 33       112       -         -          single
 ``arn_egress_scheduler`` 145,910   19,828 17,139    4 102      58        -         -          single
 ``arn_psfp``              76,889   10,739 12,068    8 132      435       -         -          single
 ``arn_forward``           98,851   14,152 16,233   12 377      48        -         -          single
@@ -274,7 +274,10 @@ from the read pointer of a job FIFO to the data RAM address, keeps 97 ps
 runs with an OpenSTA query of the paths that start or end at a flop of
 ``u_reader``, which ``syn/sta.tcl`` does not write. The loss is the same on
 every end of the read's port choice, which now also takes the parked and
-stopped ports into account.
+stopped ports into account. A second run, on the revision that takes victims in turn,
+gave 323,375 cells, -96 ps on 352 register endpoints and -19 ps on 3 port
+endpoints (``qm_bm_job`` to ``spare_s2`` and ``count_q`` of admission), with
+no failing path in the reader.
 
 The queue manager (145,147 cells before mapping) has its worst register
 paths from the read pointer of the expansion (``rd_ptr_q``) to
@@ -381,23 +384,26 @@ the flow's speed script to 70,409 cells.
 ------------------------
 
 The buffer manager is mapped with the single-pass ``abc`` script (section
-4). It meets the core clock with 70 ps of slack on register paths and 121 ps
+4). It meets the core clock with 33 ps of slack on register paths and 112 ps
 on port paths (``syn/synth.sh -b default -j 1 arn_buffer_manager``, section
 3.1). Its worst paths are listed in the following table, with their start
-and end named as in the RTL and their slack in ps.
+and end named as in the RTL and their slack in ps. The admission paths do
+not change with the reader, yet they moved by up to 37 ps between the runs
+on the two last versions of the reader, which is the spread of the
+single-pass script on this unit.
 
 ================================================ ============================================ =======
 Start                                            End                                          Slack
 ================================================ ============================================ =======
-``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``             70
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``             84
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``            108
-``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q``       134
-``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``shared_used_q``       221
-``arn_fifo`` ``u_reader`` job FIFO ``rd_ptr_q``  data RAM address                             275
-port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``             121
-port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``                   134
-port ``qm_bm_job``                               ``arn_bm_admission`` ``desc_shared_used_q``  177
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``spare_s2``            33
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``count_q``             44
+``arn_bm_refcount`` ``ref_adm_uncharge``         ``arn_bm_admission`` ``shared_used_q``       50
+``arn_bm_admission`` ``class_hot_s1``            ``arn_bm_admission`` ``count_q``             62
+``arn_bm_admission`` ``admit_s2``                ``arn_bm_admission`` ``space_minus_q``       114
+``arn_fifo`` ``u_reader`` job FIFO ``rd_ptr_q``  data RAM address                             274
+port ``mgmt_bm_req``                             ``arn_bm_regs`` ``pool_q``                   112
+port ``qm_bm_job``                               ``arn_bm_admission`` ``desc_shared_used_q``  148
+port ``qm_bm_job``                               ``arn_bm_admission`` ``count_q``             156
 ================================================ ============================================ =======
 
 3.7 Port MAC clock crossings

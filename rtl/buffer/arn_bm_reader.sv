@@ -540,6 +540,7 @@ module arn_bm_reader
   logic [NUM_PORTS-1:0] budget_cause;
   logic [NUM_PORTS-1:0] stop_keep;
   logic [NUM_PORTS-1:0] stop_acknowledged;
+  logic [NUM_PORTS-1:0] port_ending;
   logic [NUM_PORTS-1:0] victim_candidate;
   logic [NUM_PORTS-1:0] victim_pick;
   logic                 token_take;
@@ -563,6 +564,10 @@ module arn_bm_reader
                               || victim_q[p]
                               || (budget_q[p] && start_wait_q));
       stop_acknowledged[p] = stop_q[p] && !parked_q[p] && stopped_low_q[p] && mac_bm_stopped[p];
+      // A port whose last cell is read in the cycle of its acknowledgement
+      // is idle next and leaves the count without parking.
+      port_ending[p]       = (read_hot[2*p] && next_last[2*p])
+                          || (read_hot[2*p+1] && next_last[2*p+1]);
       stop_ready[p]        = !stop_q[p] && !mac_bm_stopped[p] && (stop_rest_q[p] == '0);
       victim_candidate[p]  = port_counted[p] && stop_ready[p]
                           && preempt_active_q[p] && !hold_q[p] && mac_bm_pmac_reserve[p]
@@ -637,7 +642,7 @@ module arn_bm_reader
             stop_q[p]   <= 1'b0;
             victim_q[p] <= 1'b0;
             budget_q[p] <= 1'b0;
-          end else if (stop_acknowledged[p]) begin
+          end else if (stop_acknowledged[p] && !port_ending[p]) begin
             parked_q[p] <= 1'b1;
           end
         end else if (port_counted[p] && stop_ready[p]
