@@ -819,8 +819,8 @@ no part in them. The findings are listed in the following table.
      - high
      - Express copies go ahead of preemptable reserved copies while the
        reserved FIFO holds fewer than ``(2 x NUM_PORTS + 1) / 2`` frames
-       (R5-5). Above that level the wait remains, and the known-issues list
-       states it.
+       (R5-5). Above that level the wait remained. Section 1.9 (R6-6)
+       bounds it to two such copies.
      - ``unit-qm`` case ``burst ahead``, with six class-0 broadcasts ahead
        under PRIORITY_MASK 0xC1. A separate run of the unit bench with the
        case above had the class-4 copy at its queue head after 71 cycles

@@ -71,6 +71,10 @@ build unless stated.
 | Residence of an express frame behind a 9,216-byte preemptable frame with every other port transmitting, worst of 8 trials per class (`make top-default.residence_loaded`, `make top-large.residence_loaded`) | 186.6 ns at eight ports, 197.6 ns at twelve | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of a class-4 or class-5 express frame on twelve ports behind ten broadcasts to every other port, 100 copies in the express FIFO (`make top-large.residence_express_others`) or in the reserved FIFO (`make top-large.residence_reserved_others`), worst of 8 trials | 234.9 ns (class 4) and 236.9 ns (class 5) in both | 120 core cycles + 143 byte times (381.1 ns) |
 | Express frames starting on every port at once behind preemptable frames, eight ports (`make top-default.gate_start_burst`) and twelve ports at the frame start limit with LATENCY_SPREAD 4,044 ns (`make top-large.gate_start_limit`) | first byte 116.9 to 252.6 ns after the opening at eight ports (bound 368.4 ns behind a fragment), 139.5 to 1,425.5 ns at twelve (bound 4,221.4 ns); no byte after a close less the guard band | every picked frame within MIN_LATENCY + LATENCY_SPREAD, no byte across a closed gate |
+| Frame start on the twelve-port build while ten other ports hold preemptable frames under Set-And-Hold-MAC (`make top-large.start_limit_hold`), and the same on eight ports with FRAME_PORT_LIMIT 6 (`make top-default.start_limit_hold`) | class-5 first byte 78.4 ns (twelve ports) and 79.4 ns (eight) after its opening against 16,406 and 16,353 ns, last byte 22.7 us before its close; every held frame delivered whole | every picked frame within MIN_LATENCY + LATENCY_SPREAD, no byte across a closed gate |
+| Two enabled ports on the twelve-port build while ten ports with TX_ENABLE clear hold queued frames (`make top-large.start_limit_tx_off`) | 20 of 20 frames at their pins 59.3 to 65.8 ns after selection, against 16,403 ns; the queued frames leave whole once TX_ENABLE is set | within MIN_LATENCY + LATENCY_SPREAD |
+| Express residence with one port more than FRAME_PORT_LIMIT carrying 9,212-byte preemptable frames, twelve ports at the reset limit (`make top-large.residence_start_order`) and eight ports at a limit of 6 (`make top-default.residence_start_order`) | worst 238.0 ns at twelve ports, 206.9 ns at eight; no underrun | 120 core cycles + 143 byte times (381.1 ns) |
+| Express residence on twelve ports behind 30 class-6 reserved broadcasts that the egress port preempts, reserved FIFO at 17 frames or more (`make top-large.residence_preempt_reserved`) | worst of 8 trials 225.2 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Flood of every port with TX_THRESHOLD 0 to 3 on eight ports and 2 to 3 on twelve (`make top-default.flood_threshold_low`, `make top-large.flood_threshold_low`) | no transmit underrun, 775 of 775 and 1,071 of 1,074 copies delivered, the rest lost whole at a full receive FIFO and counted | no frame in progress starved |
 | Twelve ports flooding 18 frames each of 64 to 1,504 bytes, 40% broadcast, random PMAC_MASK, with and without preemption (`make top-large.flood_preempt`, `make top-large.flood_preempt_off`) | no transmit underrun, every copy admitted is delivered (1,039 of 1,041 and 1,137 of 1,151 copies, the rest lost whole at a full receive FIFO and counted) | no frame in progress starved |
 | Gate transition against its scheduled PTP time, at the scheduler's gate state (`make unit-sched`) | worst 2.111 ns over 1,099 transitions | one core cycle (2.222 ns) |
