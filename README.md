@@ -61,7 +61,7 @@ build unless stated.
 | Eight ports, any-to-any unicast, 64 to 9,216 bytes at full offer (`make top-default.line_rate`) | no loss, egress keeps pace and ends 7.55 to 7.57 us after ingress, within one stored 9,216-byte frame plus 1 us | line rate, no loss |
 | Eight ports, sizes drawn per port, destinations changing every few frames (`make top-default.line_rate_shuffle`) | 76.68 Gb/s in all, no loss, at most 21,727 bytes waiting at one port | line rate, no loss |
 | Four ports, 64 to 9,216 bytes, small build (`make top-small.line_rate`) | no loss, egress ends 7.51 us after ingress | line rate, no loss |
-| RTL line and branch coverage over every unit and top-level run (`make coverage`) | 98.9% of lines and 98.5% of branches, every unit at 94.2% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
+| RTL line and branch coverage over every unit and top-level run (`make coverage`) | 99.0% of lines and 98.5% of branches, every unit at 94.2% or more, 493 of 493 cover point bins hit | 90% of lines and branches, every cover point hit |
 | Residence of an express frame, egress idle, worst of 4 trials (`make top-default.residence_idle`) | 156.9 ns | 120 core cycles + 143 byte times (381.1 ns) |
 | Residence of an express frame behind a 9,216-byte preemptable frame, worst of 8 trials (`make top-default.residence_busy`) | 175.5 ns (79.0 core cycles), arrival swept over the egress clock period | 120 core cycles + 143 byte times (381.1 ns) |
 | Reserved streams with one port flooding (64-byte, then mixed sizes) and one stream at ten times its meter (`make top-default.isolation`) | zero loss; worst latency against the Egress Scheduler bound (section 11): 6.11 us of 8.14 us (strict class 7), 8.59 us of 16.74 us (credit class 6), 15.71 us of 38.43 us (credit class 5, sharing the metered stream's queue), 15.93 us of 17.69 us (scheduled class 4 with its own gate window); no byte at the pins in a closed window | zero loss, within each stream's bound |
@@ -179,28 +179,33 @@ Makefile keeps Python from setting `LC_CTYPE` for the rows that
 `build/logs/times.tsv`, and `make summary` adds them up.
 
 `.ci/run` on a clean clone with an empty home and no locale set, on all
-eight cores of a machine that also ran one synthesis job for about half of
-the run (`make -j 8`), took 12.3 minutes (741 s with the package installs),
-and its 241 checks used 5,481 CPU seconds. 232 passed, none failed, and 9
-were known failures or recorded equivalents. No two-core run was made of
-this revision. The last one, on a revision whose checks took 6,167 CPU
-seconds, took 51.8 minutes (`taskset -c 0,1 .ci/run`, so `make -j 2`). The
-checks of the eight-core run took the CPU seconds below.
+eight cores of an otherwise idle machine (`make -j 8`), took 27.4 minutes,
+and its 262 checks used 12,482 CPU seconds. 252 passed, none failed, and 10
+were known failures or recorded equivalents. The three top-level builds
+took 1.8 times the CPU seconds of the last recorded run on another machine
+(548 against 305 for the twelve-port model), so most of the growth from the
+5,481 CPU seconds recorded then is the machine, and the tests and mutant rows
+added since then (21 checks) took 1,151 of them.
+The same revision on two cores (`taskset -c 0,1 .ci/run`, so `make -j 2`)
+took 99.7 minutes with the package installs, 11,890 CPU seconds, with the
+same verdicts, which leaves 20 minutes of CI's two-hour limit on such a
+machine. The checks of the eight-core run took the CPU
+seconds below.
 
 | Checks (`.ci/run`, eight cores) | Count | CPU seconds |
 |---|---|---|
-| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 305, 228, 170 |
-| Twelve-port tests (`top-large.stream_fill` is the longest) | 23 | 844 |
-| Default tests | 73 | 1,436 |
-| Small-build tests | 6 | 41 |
-| Unit builds | 21 | 618 |
-| Unit runs | 22 | 326 |
-| Mutant rows | 66 | 1,027 |
-| `elab-large`, `elab-default`, `elab-small` | 3 | 90 |
-| Lint | 6 | 47 |
-| Proofs (`make formal`) | 17 | 343 |
-| Coverage report | 1 | 4 |
-| All checks | 241 | 5,481 |
+| `top-build-large`, `top-build-default`, `top-build-small` | 3 | 548, 402, 305 |
+| Twelve-port tests (`top-large.stream_fill` is the longest) | 28 | 2,550 |
+| Default tests | 75 | 3,048 |
+| Small-build tests | 6 | 86 |
+| Unit builds | 21 | 1,192 |
+| Unit runs | 22 | 644 |
+| Mutant rows | 80 | 2,693 |
+| `elab-large`, `elab-default`, `elab-small` | 3 | 149 |
+| Lint | 6 | 93 |
+| Proofs (`make formal`) | 17 | 765 |
+| Coverage report | 1 | 7 |
+| All checks | 262 | 12,482 |
 
 The build parameters are defines set for the whole design, for example
 `+define+ARN_NUM_PORTS=12`. The documents are in `doc/`, and the C register
