@@ -62,10 +62,10 @@ listed in the following table.
        reserved FIFO peaks at 27 of its 29 entries, and one broadcast is
        refused whole at admission (12 copies) in trials 1 and 6 at seed 1
        and trial 6 at seed 4. Seeds 2 and 3 refuse none (``make
-       top-large.reserved_burst_room``). The meters of Arnhem-TSN Queue
-       Manager, section 2.3 therefore do not keep the reserved FIFO from
-       filling, and whether the sizing of section 2.2 covers this burst is
-       open.
+       top-large.reserved_burst_room``). The burst lies outside the sizing of
+       the reserved FIFO (Arnhem-TSN Queue Manager, section 2.2), and a
+       meter per stream does not keep ten ports' bursts within it, so
+       reserved copies within their meters are refused.
 
 2 Features not yet built
 ========================
